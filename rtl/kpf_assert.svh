@@ -1,0 +1,21 @@
+// Assertion macros shared by every module.
+`ifndef KPF_ASSERT_SVH
+`define KPF_ASSERT_SVH
+
+// Concurrent assertion on clk_i, disabled while rst_ni is low.
+`ifndef SYNTHESIS
+`define KPF_ASSERT(label, prop) \
+  label: assert property (@(posedge clk_i) disable iff (!rst_ni) (prop)) \
+    else $error("%m: %s", `"label`");
+`define KPF_ASSERT_CLK(label, clk, rst_n, prop) \
+  label: assert property (@(posedge clk) disable iff (!rst_n) (prop)) \
+    else $error("%m: %s", `"label`");
+`define KPF_COVER(label, prop) \
+  label: cover property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+`else
+`define KPF_ASSERT(label, prop)
+`define KPF_ASSERT_CLK(label, clk, rst_n, prop)
+`define KPF_COVER(label, prop)
+`endif
+
+`endif
