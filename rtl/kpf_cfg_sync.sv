@@ -1,0 +1,53 @@
+// Data path copy of the configuration, frozen while the register reset is pending.
+module kpf_cfg_sync
+  import kpf_pkg::*;
+(
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            block_i,
+    input  kpf_glb_cfg_t                    glb_cfg_i,
+    input  kpf_grp_cfg_t   [NUM_GROUPS-1:0] grp_cfg_i,
+    input  kpf_slice_cfg_t [NUM_SLICES-1:0] slice_cfg_i,
+    output kpf_glb_cfg_t                    glb_cfg_o,
+    output kpf_grp_cfg_t   [NUM_GROUPS-1:0] grp_cfg_o,
+    output kpf_slice_cfg_t [NUM_SLICES-1:0] slice_cfg_o
+);
+
+  `include "kpf_assert.svh"
+
+  // Reset values match the register reset, so every group starts disabled.
+  localparam kpf_glb_cfg_t GLB_RESET = '{
+      dec_latency: 8'd16,
+      unlock_misses: 4'd4,
+      marker_err_max: 7'd3
+  };
+
+  kpf_glb_cfg_t                    glb_cfg_q;
+  kpf_grp_cfg_t   [NUM_GROUPS-1:0] grp_cfg_q;
+  kpf_slice_cfg_t [NUM_SLICES-1:0] slice_cfg_q;
+
+  // CAPTURE
+  // The register side changes in mid-cycle when its reset asserts, so the
+  // copy holds its value while block_i is set and takes the cleared
+  // configuration only after the register reset has released.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      glb_cfg_q   <= GLB_RESET;
+      grp_cfg_q   <= '0;
+      slice_cfg_q <= '0;
+    end else if (!block_i) begin
+      glb_cfg_q   <= glb_cfg_i;
+      grp_cfg_q   <= grp_cfg_i;
+      slice_cfg_q <= slice_cfg_i;
+    end
+  end
+
+  assign glb_cfg_o   = glb_cfg_q;
+  assign grp_cfg_o   = grp_cfg_q;
+  assign slice_cfg_o = slice_cfg_q;
+
+  // CHECKS
+  `KPF_ASSERT(a_dec_latency_range,
+              (glb_cfg_q.dec_latency >= 1) && (glb_cfg_q.dec_latency <= DEC_LAT_MAX))
+
+endmodule
