@@ -188,7 +188,10 @@ which the PHY's latest lane presents the lane word with the block's last bit.
 The instance lag of a group is the number of blocks of the leading member,
 from its target OH block on, whose time is earlier than the time of the last
 member's target OH block. A lag of up to 512 blocks passes. A lag of 513 or
-more raises the instance skew alarm. The requirement of 280 ns of lane skew
+more raises the instance skew alarm. Both lags can differ by one cycle from
+one marker to the next when the lanes of a PHY have different bit offsets, so
+tests at the limits give the lanes of a PHY one bit offset. The requirement of
+280 ns of lane skew
 is 126 cycles, and 1.1 us between PHYs is 495 cycles or at most 463 blocks.
 
 Receive behaviour
@@ -271,6 +274,11 @@ to 87).
      - 5 consecutive CRC-good OH blocks whose MFAS differs from the expected
        one, or OOF
 
+The multiframe machine looks only at OH blocks that arrive while the slot is
+already IF. The two blocks that enter IM must be consecutive OH blocks, so an
+errored or CRC-bad block between them starts the pair again. In IM, errored
+and CRC-bad blocks neither count as mismatches nor end a run of them.
+
 In IM, the expected MFAS rises by one at every OH block, whether or not the
 block was checked. Every OH block leaving the slot in IM is tagged with the
 expected MFAS and with the MID and GID of the last CRC-good block, so an
@@ -280,7 +288,9 @@ Each slot has a frame timer. It adds 6 symbols per cycle and ticks each time
 it passes ``P`` symbols, so it ticks once per nominal frame whether frames
 arrive or not. LOF is raised when the slot has been OOF for 3 ticks, and
 cleared when it has been IF for 3 ticks. LOM is raised and cleared in the same
-way from OOM and IM. The ticks restart counting at every change of state. A
+way from OOM and IM. The ticks restart counting at every change of state.
+Because the timer runs free, LOF rises between two and three nominal frames
+after the slot went OOF, and the same holds for the other three transitions. A
 slot of a disabled group is OOF and OOM with LOF and LOM clear.
 
 Instance alignment
