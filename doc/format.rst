@@ -26,8 +26,9 @@ Lane period and marker
 Every lane repeats a period of ``P = 257m + 12`` symbols. The period starts
 with a 12-symbol (120-bit) marker, followed by ``257m`` payload symbols. ``m``
 is set per group, from 4 to 255, so ``P`` runs from 1040 to 65,547 symbols.
-Because ``P`` is not a multiple of six, the marker starts at every symbol
-position of the lane word in turn.
+Because ``P mod 6 = 5m mod 6``, the symbol position at which a marker starts
+in a six-symbol word moves from period to period unless ``m`` is a multiple of
+6. A receiver must take a marker at any of the six positions.
 
 .. list-table:: Marker fields
    :header-rows: 1
