@@ -276,8 +276,9 @@ to 87).
 
 The multiframe machine looks only at OH blocks that arrive while the slot is
 already IF. The two blocks that enter IM must be consecutive OH blocks, so an
-errored or CRC-bad block between them starts the pair again. In IM, errored
-and CRC-bad blocks neither count as mismatches nor end a run of them.
+errored or CRC-bad block between them starts the pair again, and so does the
+block that ends IM. In IM, errored and CRC-bad blocks neither count as
+mismatches nor end a run of them.
 
 In IM, the expected MFAS rises by one at every OH block, whether or not the
 block was checked. Every OH block leaving the slot in IM is tagged with the
@@ -479,7 +480,8 @@ both set, and follows them by one cycle.
      - SLOT_STATUS
      - RO
      - 0
-     - IF in 0, IM in 1, LOF in 2, LOM in 3, expected MFAS in 15:8
+     - IF in 0, IM in 1, LOF in 2, LOM in 3, expected MFAS in 15:8 (zero
+       while OOM)
    * - ``0x404 + 32s``
      - SLOT_OH
      - RO
