@@ -48,6 +48,6 @@ module kpf_cfg_sync
 
   // CHECKS
   `KPF_ASSERT(a_dec_latency_range,
-              (glb_cfg_q.dec_latency >= 1) && (glb_cfg_q.dec_latency <= DEC_LAT_MAX))
+              (glb_cfg_q.dec_latency != '0) && (glb_cfg_q.dec_latency <= DEC_LAT_W'(DEC_LAT_MAX)))
 
 endmodule
