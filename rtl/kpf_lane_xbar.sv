@@ -286,7 +286,7 @@ module kpf_lane_xbar
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
       map_status_o[g] = '{
-          all_locked: locked_s3[g] && (set_s1[g] != '0),
+          all_locked: locked_s3[g] && (set_s3[g] != '0),
           committed: committed_q[g],
           map_err: map_err_q[g]
       };
