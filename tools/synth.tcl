@@ -1,0 +1,116 @@
+proc setting {name} {
+  if {![info exists ::env($name)] || $::env($name) eq ""} {
+    error "synthesis needs $name in the environment"
+  }
+  return $::env($name)
+}
+
+proc setting_or_empty {name} {
+  return [expr {[info exists ::env($name)] ? $::env($name) : ""}]
+}
+
+# Sources and include folders of a file list, one word a line
+proc read_file_list {path} {
+  set files {}
+  set includes {}
+  set handle [open $path]
+  foreach line [split [read $handle] "\n"] {
+    regsub {(//|#).*$} $line {} line
+    foreach word $line {
+      if {[string match +incdir+* $word]} {
+        lappend includes {*}[lrange [split $word +] 2 end]
+      } elseif {[string match -I* $word]} {
+        lappend includes [string range $word 2 end]
+      } else {
+        lappend files $word
+      }
+    }
+  }
+  close $handle
+  return [list $files $includes]
+}
+
+set top [setting SYNTH_TOP]
+set out [setting SYNTH_OUT]
+file mkdir $out
+
+# LIBRARIES
+# The standard cells come first, because the first library sets the units.
+read_liberty -dont_use [setting SYNTH_DONT_USE] {*}[setting SYNTH_LIBS] {*}[setting SYNTH_MACRO_LIBS]
+read_lef {*}[setting SYNTH_LEFS]
+set_thread_count [setting SYNTH_THREADS]
+
+# DESIGN
+lassign [read_file_list [setting SYNTH_FILE_LIST]] files includes
+set read_options {}
+foreach folder [concat $includes [setting SYNTH_INCLUDES]] {
+  lappend read_options -include $folder
+}
+foreach define [setting_or_empty SYNTH_DEFINES] {
+  lappend read_options -define $define
+}
+read_rtl -top $top {*}$read_options {*}$files
+set_reset_inputs [setting SYNTH_RESETS]
+set_design_rules -same_polarity
+
+# CONSTRAINTS
+read_sdc [setting SYNTH_SDC]
+
+synthesize -effort [setting SYNTH_EFFORT]
+
+# REPORTS
+write_netlist $out/$top.v
+report_results > $out/results.rpt
+report_cell_usage > $out/cells.rpt
+report_memories > $out/memories.rpt
+report_checks -path_count [setting SYNTH_PATHS] > $out/paths.rpt
+report_checks -path_count 20 -format end > $out/endpoints.rpt
+report_estimate -path_count 1 > $out/estimate.rpt
+
+# SUMMARY
+# The estimate includes the buffering and clock tree that layout adds, while
+# worst_slack times ideal clocks with fan-out wires. Both are kept. Modules
+# built apart have sections of their own in the estimate, timed against port
+# budgets, so only the section of the top counts.
+set estimate_slack null
+set section {}
+set module ""
+set handle [open $out/estimate.rpt]
+foreach line [split [read $handle] "\n"] {
+  regexp {^Module (\S+):} $line -> module
+  if {$module ne $top} {
+    continue
+  }
+  lappend section $line
+  if {[regexp {^Path from .*, slack (-?[0-9.]+)$} $line -> slack]} {
+    if {$estimate_slack eq "null" || $slack < $estimate_slack} {
+      set estimate_slack $slack
+    }
+  }
+}
+close $handle
+set handle [open $out/estimate_top.rpt w]
+puts $handle [join $section "\n"]
+close $handle
+
+set macros {}
+set macro_count 0
+foreach macro [setting SYNTH_MACROS] {
+  set count [llength [get_cells -filter "ref_name == $macro" *]]
+  lappend macros "\"$macro\": $count"
+  incr macro_count $count
+}
+
+set handle [open $out/summary.json w]
+puts $handle "\{"
+puts $handle "  \"top\": \"$top\","
+puts $handle "  \"cells\": [llength [get_cells *]],"
+puts $handle "  \"registers\": [expr {[llength [all_registers]] - $macro_count}],"
+puts $handle "  \"macros\": \{[join $macros {, }]\},"
+puts $handle "  \"setup_slack_estimate_ps\": $estimate_slack,"
+puts $handle "  \"setup_slack_ideal_ps\": [format %.1f [worst_slack -max]],"
+puts $handle "  \"paths\": \"$out/paths.rpt\","
+puts $handle "  \"estimate_paths\": \"$out/estimate_top.rpt\","
+puts $handle "  \"endpoints\": \"$out/endpoints.rpt\""
+puts $handle "\}"
+close $handle
