@@ -1,0 +1,99 @@
+include tools/tools.mk
+
+BUILD := build
+TOP := kpf_rx_framer
+RTL_LIST := rtl/$(TOP).f
+SHIPPED_LISTS := $(RTL_LIST)
+INCLUDE_DIRS := rtl
+RESETS := rst_ni preset_ni
+SYNTH_DEFINES := KPF_RAM_MACROS
+SDC := syn/$(TOP).sdc
+VERILATOR_WAIVERS := lint/verilator.vlt
+SLANG_WAIVERS := lint/slang.waivers
+KNOWN_FAILURES := dv/known_failures.txt
+MODEL_TESTS := dv/tests/unit_model
+DV_PATH := dv/model dv/env
+
+# TESTS
+# Top-level modules run on the shipped file list. A unit testbench is a
+# folder dv/unit/NAME with one file list named after its top module and its
+# own test_*.py modules.
+TOP_MODULES := $(sort $(basename $(notdir $(wildcard dv/tests/test_*.py))))
+UNITS := $(sort $(patsubst dv/unit/%/,%,$(dir $(wildcard dv/unit/*/*.f))))
+unit_list = $(firstword $(wildcard dv/unit/$(1)/*.f))
+unit_top = $(basename $(notdir $(call unit_list,$(1))))
+unit_modules = $(sort $(basename $(notdir $(wildcard dv/unit/$(1)/test_*.py))))
+module_runs = $(addprefix top/,$(TOP_MODULES)) \
+	$(foreach unit,$(UNITS),$(addprefix unit/$(unit)/,$(call unit_modules,$(unit))))
+
+RTL_SOURCES := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f)
+VERILATOR_BUILD := $(BUILD)/test-verilator$(if $(LINE_COVERAGE),-coverage)
+
+.PHONY: all lint elab test test-model test-verilator coverage synth clean FORCE
+.DELETE_ON_ERROR:
+
+all: lint test elab
+
+# LINT
+define lint_one
+$(call verilator_lint,$(1),$(basename $(notdir $(1))),$(INCLUDE_DIRS),$(VERILATOR_WAIVERS))
+$(call slang_lint,$(1),$(basename $(notdir $(1))),$(INCLUDE_DIRS),$(SLANG_WAIVERS),$(BUILD)/lint/$(basename $(notdir $(1))))
+
+endef
+
+lint:
+	$(call check_waivers,$(VERILATOR_WAIVERS) $(SLANG_WAIVERS))
+	$(foreach list,$(SHIPPED_LISTS),$(call lint_one,$(list)))
+
+# ELABORATION
+elab:
+	$(call elab_check,$(RTL_LIST),$(TOP),$(BUILD)/elab,$(SYNTH_DEFINES))
+
+# SIMULATION
+test: $(BUILD)/model/results.xml $(foreach run,$(module_runs),$(BUILD)/test/$(run)/results.xml)
+	@$(PYTHON) tools/test_summary.py --known $(KNOWN_FAILURES) --save $(BUILD)/test/summary.txt $^
+
+test-model: $(BUILD)/model/results.xml
+	@$(PYTHON) tools/test_summary.py --known $(KNOWN_FAILURES) $^
+
+$(BUILD)/model/results.xml: FORCE
+	@$(PYTHON) tools/run_pytest.py --out $(@D) $(MODEL_TESTS)
+
+$(BUILD)/test/top/%/results.xml: FORCE
+	@$(call run_cocotb,$(RTL_LIST),$(TOP),$*,$(@D),dv/tests $(DV_PATH),,$(INCLUDE_DIRS))
+
+$(BUILD)/test/unit/%/results.xml: FORCE
+	@$(call run_cocotb,$(call unit_list,$(*D)),$(call unit_top,$(*D)),$(*F),$(@D),dv/unit/$(*D) $(DV_PATH),$(*D)/,$(INCLUDE_DIRS) dv/unit/$(*D))
+
+# Verilator runs the same modules for coverage
+test-verilator: $(foreach run,$(module_runs),$(VERILATOR_BUILD)/$(run)/results.xml)
+	@$(PYTHON) tools/test_summary.py --known $(KNOWN_FAILURES) --save $(VERILATOR_BUILD)/summary.txt $^
+
+$(VERILATOR_BUILD)/model/top/$(TOP): $(RTL_SOURCES)
+	$(call build_verilator,$(RTL_LIST),$(TOP),$(@D),$(INCLUDE_DIRS))
+
+$(VERILATOR_BUILD)/top/%/results.xml: $(VERILATOR_BUILD)/model/top/$(TOP) FORCE
+	@$(call run_cocotb_verilator,$(VERILATOR_BUILD)/model/top,$(TOP),$*,$(@D),dv/tests $(DV_PATH),)
+
+define unit_rules
+$(VERILATOR_BUILD)/model/unit/$(1)/$(call unit_top,$(1)): $(RTL_SOURCES) $(wildcard dv/unit/$(1)/*.sv dv/unit/$(1)/*.f)
+	$$(call build_verilator,$(call unit_list,$(1)),$(call unit_top,$(1)),$$(@D),$(INCLUDE_DIRS) dv/unit/$(1))
+
+$(VERILATOR_BUILD)/unit/$(1)/%/results.xml: $(VERILATOR_BUILD)/model/unit/$(1)/$(call unit_top,$(1)) FORCE
+	@$$(call run_cocotb_verilator,$(VERILATOR_BUILD)/model/unit/$(1),$(call unit_top,$(1)),$$*,$$(@D),dv/unit/$(1) $(DV_PATH),$(1)/)
+endef
+$(foreach unit,$(UNITS),$(eval $(call unit_rules,$(unit))))
+
+coverage:
+	$(MAKE) LINE_COVERAGE=1 test-verilator
+	$(call coverage_report,$(BUILD)/coverage,$$(find $(BUILD)/test-verilator-coverage -name coverage.dat))
+
+# SYNTHESIS
+synth:
+	$(call synthesize,$(RTL_LIST),$(TOP),$(SDC),$(BUILD)/synth,$(INCLUDE_DIRS),$(RESETS),$(SYNTH_DEFINES))
+	$(PYTHON) syn/report.py $(BUILD)/synth/summary.json
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:
