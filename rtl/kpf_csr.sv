@@ -479,8 +479,16 @@ module kpf_csr
 
   always_comb begin
     prdata_o = '0;
-    if (access_q && !pwrite_i && !error_q && (bank_q != BANK_NONE)) begin
-      prdata_o = bank_data_q[bank_q];
+    if (access_q && !pwrite_i && !error_q) begin
+      unique case (bank_q)
+        BANK_GLOBAL: prdata_o = bank_data_q[BANK_GLOBAL];
+        BANK_GROUP: prdata_o = bank_data_q[BANK_GROUP];
+        BANK_LANE: prdata_o = bank_data_q[BANK_LANE];
+        BANK_BITERR: prdata_o = bank_data_q[BANK_BITERR];
+        BANK_LOSS: prdata_o = bank_data_q[BANK_LOSS];
+        BANK_SLOT: prdata_o = bank_data_q[BANK_SLOT];
+        default: prdata_o = '0;
+      endcase
     end
   end
 

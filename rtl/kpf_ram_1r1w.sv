@@ -27,6 +27,10 @@ module kpf_ram_1r1w #(
   localparam int unsigned PAD_W = COLS * TILE_WIDTH;
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
+  if ((ROWS * TILE_DEPTH != DEPTH) || ((ROWS & (ROWS - 1)) != 0)) begin : g_bad_depth
+    $error("kpf_ram_1r1w: DEPTH must be a power-of-two multiple of the tile depth");
+  end
+
   logic [PAD_W-1:0] wdata_pad;
   logic [ROWS-1:0][PAD_W-1:0] row_rdata;
   logic [ROW_W-1:0] read_row_q;
@@ -54,6 +58,7 @@ module kpf_ram_1r1w #(
           .waddr_in (waddr_i[TILE_ADDR_W-1:0]),
           .raddr_in (raddr_i[TILE_ADDR_W-1:0]),
           .wdata_in (wdata_pad[col*TILE_WIDTH+:TILE_WIDTH]),
+          .wmask_in ('1),
           .rdata_out(row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH])
       );
     end
@@ -68,11 +73,12 @@ module kpf_ram_1r1w #(
         read_row_q <= raddr_i[ADDR_W-1:TILE_ADDR_W];
       end
     end
+
+    assign rdata_o = row_rdata[read_row_q][WIDTH-1:0];
   end else begin : g_no_row_select
     assign read_row_q = '0;
+    assign rdata_o = row_rdata[0][WIDTH-1:0];
   end
-
-  assign rdata_o = row_rdata[read_row_q][WIDTH-1:0];
 
 `else
 
