@@ -84,6 +84,18 @@ module kpf_csr
 
   assign pready_o = access_q;
 
+  // A transfer held over from reset has its first access cycle at the edge
+  // that leaves reset, so the wait-state check starts one cycle later.
+  logic out_of_reset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
   // ADDRESS DECODE
   bank_e bank;
   logic [4:0] word_index;  // register within a 32-word bank
@@ -102,6 +114,10 @@ module kpf_csr
     endcase
   end
 
+  // Byte address bits 1 and 0 are ignored
+  logic [5:0] global_offset;
+  assign global_offset = {paddr_i[5:2], 2'b00};
+
   // Slot registers sit at 32-byte strides with six words used.
   logic [2:0] slot_index;
   logic [2:0] slot_word;
@@ -111,8 +127,8 @@ module kpf_csr
   always_comb begin
     unique case (bank)
       BANK_GLOBAL: begin
-        mapped = (paddr_i[5:0] == ADDR_ID[5:0]) || (paddr_i[5:0] == ADDR_VERSION[5:0]) ||
-            ((paddr_i[5:0] >= ADDR_MARKER_ERR_MAX[5:0]) && (paddr_i[5:0] <= ADDR_IRQ_ENABLE2[5:0]));
+        mapped = (global_offset == ADDR_ID[5:0]) || (global_offset == ADDR_VERSION[5:0]) ||
+            ((global_offset >= ADDR_MARKER_ERR_MAX[5:0]) && (global_offset <= ADDR_IRQ_ENABLE2[5:0]));
       end
       BANK_GROUP, BANK_LANE, BANK_BITERR, BANK_LOSS: mapped = 1'b1;
       BANK_SLOT: mapped = (slot_word <= 3'd5);
@@ -161,7 +177,7 @@ module kpf_csr
     end else if (bank == BANK_GROUP) begin
       write_refused = (word_index[1:0] == 2'd0) && cfg_refused;
     end else if (bank == BANK_GLOBAL) begin
-      unique case (paddr_i[5:0])
+      unique case (global_offset)
         ADDR_MARKER_ERR_MAX[5:0]: write_refused = (pwdata_i[BITERR_W-1:0] > BITERR_W'(MARKER_W));
         ADDR_UNLOCK_MISSES[5:0]: write_refused = (pwdata_i[3:0] == 4'd0);
         ADDR_DEC_LATENCY[5:0]: begin
@@ -182,7 +198,7 @@ module kpf_csr
       unlock_misses_q  <= 4'd4;
       dec_latency_q    <= DEC_LAT_W'(16);
     end else if (global_write) begin
-      unique case (paddr_i[5:0])
+      unique case (global_offset)
         ADDR_MARKER_ERR_MAX[5:0]: marker_err_max_q <= pwdata_i[BITERR_W-1:0];
         ADDR_UNLOCK_MISSES[5:0]: unlock_misses_q <= pwdata_i[3:0];
         ADDR_DEC_LATENCY[5:0]: dec_latency_q <= pwdata_i[DEC_LAT_W-1:0];
@@ -255,7 +271,7 @@ module kpf_csr
     for (int index = 0; index < IRQ_REGS; index++) begin
       irq_clear[index] = '0;
       if (complete && pwrite_i && !write_refused && (bank == BANK_GLOBAL) &&
-          (paddr_i[5:0] == 6'(ADDR_IRQ_STATUS0[5:0] + 6'(8 * index)))) begin
+          (global_offset == 6'(ADDR_IRQ_STATUS0[5:0] + 6'(8 * index)))) begin
         irq_clear[index] = pwdata_i;
       end
     end
@@ -272,7 +288,7 @@ module kpf_csr
         // An event at the clearing edge wins over the clear.
         irq_status_q[index] <= (irq_status_q[index] & ~irq_clear[index]) | irq_event[index];
         if (complete && pwrite_i && !write_refused && (bank == BANK_GLOBAL) &&
-            (paddr_i[5:0] == 6'(ADDR_IRQ_STATUS0[5:0] + 6'(8 * index + 4)))) begin
+            (global_offset == 6'(ADDR_IRQ_STATUS0[5:0] + 6'(8 * index + 4)))) begin
           irq_enable_q[index] <= pwdata_i;
         end
       end
@@ -500,7 +516,7 @@ module kpf_csr
 
   // CHECKS
   `KPF_ASSERT(a_penable_after_setup, (psel_i && !penable_i) |=> (!psel_i || penable_i))
-  `KPF_ASSERT(a_one_wait_state, first_access |=> (pready_o || !psel_i))
+  `KPF_ASSERT(a_one_wait_state, (first_access && out_of_reset_q) |=> (pready_o || !psel_i))
   `KPF_ASSERT(a_stable_address, (psel_i && penable_i && access_q) |-> $stable(paddr_i))
 
 endmodule
