@@ -58,7 +58,6 @@ class GroupCheck:
     latency_min: int = None
     latency_max: int = None
     latency_over: int = 0
-    stopping: bool = False
 
 
 class Scoreboard(pyuvm.uvm_subscriber):
