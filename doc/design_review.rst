@@ -5,8 +5,8 @@ The plan was reviewed before design work by reviewers who had no part in it
 and got only the requirements and the plan. They worked concrete cases through
 it and reported the faults they could show. A second reading of the plan and
 the requirements added three more cases (S1 to S3). The table keeps each
-finding, its fix and the test or run that covers it. A test marked as planned
-does not exist yet and stands in the known-issues list of the README.
+finding, its fix and the test or run that covers it. Every covering test
+named here runs in ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -24,8 +24,9 @@ does not exist yet and stands in the known-issues list of the README.
      - A gap on a marker-only word is normal. A gap on a word with payload
        symbols is a counted decoder error and the word is uncorrectable.
        The data path steps on its own delayed valid.
-     - Every top-level test leaves gaps on marker-only words. A directed
-       payload-word gap is planned.
+     - Every top-level test leaves gaps on marker-only words.
+       test_line_errors.PayloadWordGaps drops payload words and checks the
+       errored blocks and GRP_DEC_ERR_CNT.
    * - DR-2
      - Disable, reconfigure and enable within a few cycles mixed words of
        the old configuration into the new one. A DEC_LATENCY write right
@@ -34,7 +35,8 @@ does not exist yet and stands in the known-issues list of the README.
      - Enables are levels and units drop the words of disabled lanes and
        slots. A drain of 256 cycles after EN falls refuses configuration
        writes to the group, EN on overlapping groups and DEC_LATENCY writes.
-     - Reconfiguration under traffic with back-to-back writes is planned.
+     - test_reconfig.Reconfig2x100To200, with back-to-back refused writes
+       and a refused DEC_LATENCY write.
    * - DR-3
      - Skew exactly at the FIFO depth overflowed a 128-entry RAM at a lag
        of 127, because of the write-to-read turnaround.
@@ -42,29 +44,32 @@ does not exist yet and stands in the known-issues list of the README.
      - Skew is the counted lag. A two-entry flop skid sits beside each RAM.
        Lags of 128 lane words and 512 blocks pass, one more alarms. The RAM
        wrapper asserts no same-address read and write.
-     - Lane lags of 126, 128 and 129 and instance lags of 463, 512 and 513
-       are planned. The RAM assertion runs in every test.
+     - test_lane_side.LaneLag126, LaneLag128 and LaneLag129,
+       test_inst_skew.InstanceLag463, InstanceLag512 and InstanceLag513, and
+       the instance alignment unit tests lag_at_limit and lag_over_limit. The
+       RAM assertion runs in every test.
    * - DR-4
      - Lane skew inside a PHY added to the skew between PHYs pushed a
        bonded group to 580 blocks against 512.
      - medium
      - The skew between PHYs is measured between their deskewed streams, so
        1.1 us is at most 463 blocks.
-     - 1.1 us between PHYs with 280 ns inside each PHY is planned.
+     - test_inst_skew.PhySkew1100ns.
    * - DR-5
      - An uncorrectable OH block at the target MFAS kept a member from
        starting, and the group overflowed and flushed.
      - medium
      - In IM, every OH block carries the flywheel MFAS and the last CRC-good
        MID and GID. Errored OH blocks are skipped by both state machines.
-     - Uncorrectable spans over the OH block in FILL and in RUN are planned.
+     - test_corners.OhUncorrectable, test_line_errors.UncorrectableSpans,
+       and the instance alignment unit test bonded_groups.
    * - DR-6
      - After a reset or a DEC_LATENCY change, the decoder delay line replayed
        stale tags and restarted the deinterleave in mid-frame.
      - high
      - A fill counter forces the delayed valid and tags to zero for
        DEC_LATENCY + 2 cycles after either reset and every DEC_LATENCY write.
-     - rst_ni alone in mid-traffic with DEC_LATENCY = 100 is planned.
+     - test_resets.DataResetMidTraffic, with DEC_LATENCY = 100.
    * - DR-7
      - An asynchronously asserted register reset changed configuration flops
        in mid-cycle, so lanes of one group saw enables fall in different
@@ -72,21 +77,22 @@ does not exist yet and stands in the known-issues list of the README.
      - high
      - Each reset passes kpf_reset_sync, which asserts and releases on a
        clock edge.
-     - Each reset alone at random phases in mid-traffic is planned.
+     - test_resets.DataResetMidTraffic and RegisterResetMidTraffic, each
+       reset alone at a random phase in mid-traffic.
    * - DR-8
      - 32 lanes of valid and tag plus PHY state did not fit one 128 x 64
        macro of decoder delay line.
      - medium
      - One entry per PHY slot, with an assertion that all lanes of a PHY
        carry equal valid and tag.
-     - The assertion runs in every top-level test. Full-load 800G and
-       4 x 100G runs are planned.
+     - The assertion runs in every top-level test. test_full_load.Full800G
+       and Full100GEightGroups.
    * - DR-9
      - A 128-entry circular RAM gives delays of 2 to 128, so DEC_LATENCY 1
        and 128 misaligned the tags.
      - medium
      - Short settings run through flops and long ones through the RAM.
-     - Full-load runs at DEC_LATENCY 1, 2, 127 and 128 are planned.
+     - test_full_load.FullDecLatency1, 2, 127 and 128.
    * - S1
      - A group in RUN whose far end changed to another group ID kept
        delivering the new group's blocks with no alarm.
@@ -94,15 +100,15 @@ does not exist yet and stands in the known-issues list of the README.
      - Every OH block carries the last CRC-good GID. In ARM, FILL and RUN a
        GID other than the group's flushes the group and raises the member
        error.
-     - A GID change in RUN is planned.
+     - test_review_cases.S1GidChangeInRun and the instance alignment unit
+       test ids_change_in_run.
    * - S2
      - A PHY lost for good delivers no OH blocks, so LOF and LOM, stepped by
        OH blocks, were never declared.
      - high
      - A free-running frame timer per slot ticks once per nominal frame and
        times LOF and LOM.
-     - A lane going dark in RUN, and a group enabled with no signal, are
-       planned.
+     - test_review_cases.S2LaneDark and S2NoSignal.
    * - S3
      - A reset asserting in one domain, after its reset tree, could change
        event flops in mid-cycle while the other domain's counters sampled
@@ -113,4 +119,4 @@ does not exist yet and stands in the known-issues list of the README.
        ignores data path events and status while the data path flag is set,
        and the data path holds its copy of the configuration while the
        register flag is set.
-     - Each reset alone at random phases, with exact counters, is planned.
+     - test_review_cases.S3ResetWithLaneEvents.
