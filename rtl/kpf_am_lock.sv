@@ -247,56 +247,57 @@ module kpf_am_lock
 
   // CANDIDATE
   // The lowest offset with a SYNC match is taken, first by symbol and then by bit inside it.
-  logic                     cand_found;
-  logic [    SYM_POS_W-1:0] cand_pos;
-  logic [      PHASE_W-1:0] cand_phase;
-  logic [        SYM_W-1:0] cand_group;
-  logic [FIELD_W+SYM_W-2:0] cand_span;
-  logic [      FIELD_W-1:0] cand_fields;
-  logic [      COUNT_W-1:0] cand_lane;
-  logic [      COUNT_W-1:0] cand_count;
-  logic                     cand_ok;
+  // The lane and count checks run at every offset beside the search, and the first match
+  // only selects among the results, to keep the checks off the end of the priority chain.
+  logic [ SYMS_PER_WORD-1:0] group_hit;
+  logic [ SYMS_PER_WORD-1:0] group_first;
+  logic [   NUM_OFFSETS-1:0] cand_first;
+  logic [   NUM_OFFSETS-1:0] cand_select;  // offset 0 without a match
+  logic [   NUM_OFFSETS-1:0] offset_ok;
+  logic [     SYM_POS_W-1:0] cand_pos;
+  logic [       PHASE_W-1:0] cand_phase;
+  logic [       COUNT_W-1:0] cand_lane;
+  logic [       COUNT_W-1:0] cand_count;
+  logic                      cand_ok;
 
   always_comb begin
-    cand_found = 1'b0;
-    cand_pos   = '0;
-    for (int pos = SYMS_PER_WORD - 1; pos >= 0; pos--) begin
-      if (|s1_sync_hit_q[SYM_W*pos+:SYM_W]) begin
-        cand_found = 1'b1;
-        cand_pos   = SYM_POS_W'(pos);
-      end
-    end
-
-    cand_group = '0;
-    cand_span  = '0;
     for (int pos = 0; pos < SYMS_PER_WORD; pos++) begin
-      if (cand_pos == SYM_POS_W'(pos)) begin
-        cand_group = s1_sync_hit_q[SYM_W*pos+:SYM_W];
-        cand_span  = s1_fields_q[SYM_W*pos+:FIELD_W+SYM_W-1];
-      end
+      group_hit[pos] = |s1_sync_hit_q[SYM_W*pos+:SYM_W];
     end
 
+    group_first = group_hit & ~(group_hit - SYMS_PER_WORD'(1));
+    for (int pos = 0; pos < SYMS_PER_WORD; pos++) begin
+      logic [SYM_W-1:0] group;
+      group = s1_sync_hit_q[SYM_W*pos+:SYM_W];
+      cand_first[SYM_W*pos+:SYM_W] = group_first[pos] ? (group & ~(group - SYM_W'(1))) : '0;
+    end
+
+    for (int offset = 0; offset < NUM_OFFSETS; offset++) begin
+      logic [FIELD_W-1:0] fields;
+      fields = s1_fields_q[offset+:FIELD_W];
+      offset_ok[offset] = (fields[2*COUNT_W+:COUNT_W] == ~fields[0+:COUNT_W])
+          && (fields[3*COUNT_W+:COUNT_W] == ~fields[COUNT_W+:COUNT_W])
+          && (fields[LANE_IDX_W+:COUNT_W-LANE_IDX_W] == '0);
+    end
+
+    cand_select = cand_first | NUM_OFFSETS'(~|group_hit);
+    cand_pos   = '0;
     cand_phase = '0;
-    for (int bit_idx = SYM_W - 1; bit_idx >= 0; bit_idx--) begin
-      if (cand_group[bit_idx]) begin
-        cand_phase = PHASE_W'(bit_idx);
-      end
-    end
-
-    cand_fields = '0;
-    for (int bit_idx = 0; bit_idx < SYM_W; bit_idx++) begin
-      if (cand_phase == PHASE_W'(bit_idx)) begin
-        cand_fields = cand_span[bit_idx+:FIELD_W];
+    cand_lane  = '0;
+    cand_count = '0;
+    for (int pos = 0; pos < SYMS_PER_WORD; pos++) begin
+      for (int bit_idx = 0; bit_idx < SYM_W; bit_idx++) begin
+        if (cand_select[SYM_W*pos+bit_idx]) begin
+          cand_pos   = cand_pos | SYM_POS_W'(pos);
+          cand_phase = cand_phase | PHASE_W'(bit_idx);
+          cand_lane  = cand_lane | s1_fields_q[SYM_W*pos+bit_idx+:COUNT_W];
+          cand_count = cand_count | s1_fields_q[SYM_W*pos+bit_idx+COUNT_W+:COUNT_W];
+        end
       end
     end
   end
 
-  assign cand_lane = cand_fields[0+:COUNT_W];
-  assign cand_count = cand_fields[COUNT_W+:COUNT_W];
-  assign cand_ok = cand_found
-      && (cand_fields[2*COUNT_W+:COUNT_W] == ~cand_lane)
-      && (cand_fields[3*COUNT_W+:COUNT_W] == ~cand_count)
-      && (cand_lane[COUNT_W-1:LANE_IDX_W] == '0);
+  assign cand_ok = |(cand_first & offset_ok);
 
   // ERROR COUNT, FIRST HALF
   logic [POP_GROUPS*POP_GROUP_W-1:0] diff_padded;

@@ -12,20 +12,33 @@ module kpf_csr_counter #(
 
   `include "kpf_assert.svh"
 
-  logic [CNT_W-1:0] count_q;
-  logic [  CNT_W:0] sum;
-  logic [CNT_W-1:0] count_d;
+  localparam int unsigned HIGH_W = CNT_W - INC_W;
+
+  logic [ CNT_W-1:0] count_q;
+  logic [ CNT_W-1:0] count_d;
+  logic [   INC_W:0] low_sum;
+  logic [HIGH_W-1:0] high;
+  logic [HIGH_W-1:0] high_next;
+  logic              high_full;
+  logic              overflow;
+
+  // The part above the increment steps by one at most. Its next value and its full flag come
+  // straight from the register, so the late increment only passes a short adder and the
+  // selects.
+  assign high      = count_q[CNT_W-1:INC_W];
+  assign high_next = high + HIGH_W'(1);
+  assign high_full = &high;
+  assign low_sum   = {1'b0, count_q[INC_W-1:0]} + {1'b0, inc_i};
+  assign overflow  = low_sum[INC_W] && high_full;
 
   // An event at the clearing edge starts the next value.
-  assign sum = {1'b0, count_q} + (CNT_W + 1)'(inc_i);
-
   always_comb begin
     if (clear_i) begin
       count_d = CNT_W'(inc_i);
-    end else if (sum[CNT_W]) begin
+    end else if (overflow) begin
       count_d = '1;
     end else begin
-      count_d = sum[CNT_W-1:0];
+      count_d = {low_sum[INC_W] ? high_next : high, low_sum[INC_W-1:0]};
     end
   end
 

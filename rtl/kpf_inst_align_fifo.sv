@@ -38,6 +38,7 @@ module kpf_inst_align_fifo #(
   logic bypass;
   logic [WIDTH-1:0] ram_rdata;
   logic [SKID-1:0][WIDTH-1:0] skid_q, skid_d;
+  logic [ADDR_W-1:0] wptr_d, rptr_d;
 
   // Entries left in the skid after the pop, then with the RAM word in flight.
   assign skid_left = skid_count_q - {1'b0, pop_i};
@@ -63,8 +64,28 @@ module kpf_inst_align_fifo #(
       skid_d[skid_landed[0]] = wdata_i;
     end
     skid_count_d = skid_landed + {1'b0, bypass};
-    ram_count_d  = ram_count_q + COUNT_W'(ram_we) - COUNT_W'(ram_re);
-    count_d      = count_q + COUNT_W'(push_i) - COUNT_W'(pop_i);
+  end
+
+  // NEXT COUNTS
+  // The pointers and counts are stepped ahead of the enables, which arrive late in the cycle
+  // and only select the step.
+  always_comb begin
+    wptr_d = ram_we ? wptr_q + ADDR_W'(1) : wptr_q;
+    rptr_d = ram_re ? rptr_q + ADDR_W'(1) : rptr_q;
+    case ({
+      ram_we, ram_re
+    })
+      2'b10:   ram_count_d = ram_count_q + COUNT_W'(1);
+      2'b01:   ram_count_d = ram_count_q - COUNT_W'(1);
+      default: ram_count_d = ram_count_q;
+    endcase
+    case ({
+      push_i, pop_i
+    })
+      2'b10:   count_d = count_q + COUNT_W'(1);
+      2'b01:   count_d = count_q - COUNT_W'(1);
+      default: count_d = count_q;
+    endcase
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -83,8 +104,8 @@ module kpf_inst_align_fifo #(
       skid_count_q <= '0;
       inflight_q   <= 1'b0;
     end else begin
-      wptr_q       <= wptr_q + ADDR_W'(ram_we);
-      rptr_q       <= rptr_q + ADDR_W'(ram_re);
+      wptr_q       <= wptr_d;
+      rptr_q       <= rptr_d;
       ram_count_q  <= ram_count_d;
       count_q      <= count_d;
       skid_count_q <= skid_count_d;
@@ -156,6 +177,13 @@ module kpf_inst_align_fifo #(
   end
 
   `KPF_ASSERT(a_pop_in_order, pop_i && !flush_i |-> rdata_o == model_mem[model_rd])
+
+  // Entries held, counted from the shadow copy
+  int unsigned model_count;
+
+  assign model_count = (model_wr >= model_rd) ? model_wr - model_rd : model_wr + MODEL_SIZE - model_rd;
+
+  `KPF_ASSERT(a_count_model, 32'(count_q) == model_count)
 `endif
 `endif
 

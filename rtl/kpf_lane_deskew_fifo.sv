@@ -148,6 +148,10 @@ module kpf_lane_deskew_fifo
   logic                    ram_read;
   logic                    bypass;
   logic                    ram_write;
+  logic   [    ADDR_W-1:0] write_addr_d;
+  logic   [    ADDR_W-1:0] read_addr_d;
+  logic   [      ADDR_W:0] ram_count_d;
+  logic   [    FILL_W-1:0] fill_d;
 
   // The skid and the read in flight always hold the two oldest words, so
   // the RAM is read only to refill the skid and written only behind it.
@@ -156,6 +160,24 @@ module kpf_lane_deskew_fifo
   assign ram_read  = (ram_count_q != '0) && head_room;
   assign bypass    = write && (ram_count_q == '0) && head_room;
   assign ram_write = write && !bypass;
+
+  // NEXT COUNTS
+  // The addresses and counts are stepped ahead of the enables, which arrive late in the
+  // cycle and only select the step.
+  always_comb begin
+    write_addr_d = ram_write ? write_addr_q + ADDR_W'(1) : write_addr_q;
+    read_addr_d  = ram_read ? read_addr_q + ADDR_W'(1) : read_addr_q;
+    case ({ram_write, ram_read})
+      2'b10:   ram_count_d = ram_count_q + (ADDR_W + 1)'(1);
+      2'b01:   ram_count_d = ram_count_q - (ADDR_W + 1)'(1);
+      default: ram_count_d = ram_count_q;
+    endcase
+    case ({write, pop_i})
+      2'b10:   fill_d = fill_q + FILL_W'(1);
+      2'b01:   fill_d = fill_q - FILL_W'(1);
+      default: fill_d = fill_q;
+    endcase
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -173,12 +195,12 @@ module kpf_lane_deskew_fifo
       skid_count_q <= '0;
       fill_q       <= '0;
     end else begin
-      write_addr_q <= write_addr_q + ADDR_W'(ram_write);
-      read_addr_q  <= read_addr_q + ADDR_W'(ram_read);
-      ram_count_q  <= ram_count_q + (ADDR_W + 1)'(ram_write) - (ADDR_W + 1)'(ram_read);
+      write_addr_q <= write_addr_d;
+      read_addr_q  <= read_addr_d;
+      ram_count_q  <= ram_count_d;
       inflight_q   <= ram_read;
       skid_count_q <= skid_left + 2'(inflight_q) + 2'(bypass);
-      fill_q       <= fill_q + FILL_W'(write) - FILL_W'(pop_i);
+      fill_q       <= fill_d;
     end
   end
 
