@@ -19,6 +19,8 @@ POPPY_ERROR = re.compile(r"^(ERROR|FATAL): (\S+:\d+: .*)$")
 POPPY_TIME = re.compile(r"^\s+Time: (\d+)\s+Scope: (.*)$")
 VERILATOR_ERROR = re.compile(r"^(?:\[(\d+)\] )?%(Error|Fatal)(?:-[A-Z0-9_]+)?: (.*)$")
 
+ERRORS_KEPT = 200
+
 TIME_UNITS = {"fs": 1e-3, "ps": 1.0, "ns": 1e3, "us": 1e6, "ms": 1e9, "s": 1e12}
 
 
@@ -158,16 +160,26 @@ def main():
         suite = ET.SubElement(root, "testsuite", name=args.module)
     testcases = list(root.iter("testcase"))
 
-    # HDL errors fail the test that was running
+    # HDL errors fail the test that was running. A broken design can report an
+    # error in every cycle, so each test keeps the first ERRORS_KEPT of them
+    # and a count of the rest, which keeps this step linear in the log.
     loose = []
+    reported = {}
     for time, text in hdl_errors(log_text, args.messages):
         testcase = owner(testcases, time) if time is not None else None
         if testcase is None:
             loose.append(text)
-        elif not any(item.get("type") == "SimulatorError" for item in testcase):
-            add_problem(testcase, "failure", f"the design reported an error: {text}", text)
         else:
-            testcase.find("*[@type='SimulatorError']").text += "\n" + text
+            reported.setdefault(testcase, []).append(text)
+    for testcase, texts in reported.items():
+        detail = "\n".join(texts[:ERRORS_KEPT])
+        if len(texts) > ERRORS_KEPT:
+            detail += f"\n{len(texts) - ERRORS_KEPT} more errors"
+        problem = testcase.find("*[@type='SimulatorError']")
+        if problem is None:
+            add_problem(testcase, "failure", f"the design reported an error: {texts[0]}", detail)
+        else:
+            problem.text += "\n" + detail
 
     problems = []
     if exit_code is None:
@@ -180,7 +192,7 @@ def main():
         problems.append(f"the simulator exited with code {exit_code}")
     if problems:
         testcase = ET.SubElement(suite, "testcase", classname=args.module, name="simulator")
-        add_problem(testcase, "error", "; ".join(problems), "\n".join(loose))
+        add_problem(testcase, "error", "; ".join(problems), "\n".join(loose[:ERRORS_KEPT]))
 
     for testcase in root.iter("testcase"):
         testcase.set("classname", args.prefix + testcase.get("classname", args.module))

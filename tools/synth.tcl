@@ -67,12 +67,58 @@ report_checks -path_count [setting SYNTH_PATHS] > $out/paths.rpt
 report_checks -path_count 20 -format end > $out/endpoints.rpt
 report_estimate -path_count 1 > $out/estimate.rpt
 
+# PATHS BY UNIT
+# A name in a report loses the cell and pin suffix that synthesis gives a
+# register, so that it reads as the register of the RTL.
+proc plain_name {name} {
+  regsub {\$[^/]*/[A-Za-z0-9_]+$} $name {} name
+  return $name
+}
+
+proc json_string {text} {
+  return "\"[string map {\\ \\\\ \" \\\"} $text]\""
+}
+
+proc json_path {slack from to} {
+  return "\{\"slack_ps\": [format %.1f $slack], \"from\": [json_string [plain_name $from]], \"to\": [json_string [plain_name $to]]\}"
+}
+
+# Endpoints of one report in the one-line format, each as a JSON path. A line
+# that does not read as an endpoint stops the run.
+proc endpoint_paths {path} {
+  set paths {}
+  set handle [open $path]
+  foreach line [split [read $handle] "\n"] {
+    if {$line eq "" || $line eq "no path is named"} {
+      continue
+    }
+    if {![regexp {^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)$} $line -> to slack from]} {
+      error "cannot read the endpoint line '$line' in $path"
+    }
+    lappend paths [json_path $slack $from $to]
+  }
+  close $handle
+  return $paths
+}
+
+set unit_paths [setting SYNTH_UNIT_PATHS]
+set units {}
+foreach pair [concat [setting_or_empty SYNTH_UNITS] outputs=] {
+  lassign [split $pair =] unit pattern
+  set report $out/unit_$unit.rpt
+  set ends [expr {$unit eq "outputs" ? [all_outputs] : [get_cells $pattern]}]
+  report_checks -path_count $unit_paths -format end -to $ends > $report
+  report_checks -path_count 1 -to $ends > $out/unit_${unit}_worst.rpt
+  lappend units "    [json_string $unit]: \[\n      [join [endpoint_paths $report] ",\n      "]\n    \]"
+}
+
 # SUMMARY
 # The estimate includes the buffering and clock tree that layout adds, while
 # worst_slack times ideal clocks with fan-out wires. Both are kept. Modules
 # built apart have sections of their own in the estimate, timed against port
 # budgets, so only the section of the top counts.
 set estimate_slack null
+set estimate_paths {}
 set section {}
 set module ""
 set handle [open $out/estimate.rpt]
@@ -82,7 +128,11 @@ foreach line [split [read $handle] "\n"] {
     continue
   }
   lappend section $line
-  if {[regexp {^Path from .*, slack (-?[0-9.]+)$} $line -> slack]} {
+  if {[string match "Path from *" $line]} {
+    if {![regexp {^Path from (\S+) to (\S+): .*, slack (-?[0-9.]+)$} $line -> from to slack]} {
+      error "cannot read the estimate line '$line'"
+    }
+    lappend estimate_paths [json_path $slack $from $to]
     if {$estimate_slack eq "null" || $slack < $estimate_slack} {
       set estimate_slack $slack
     }
@@ -109,8 +159,8 @@ puts $handle "  \"registers\": [expr {[llength [all_registers]] - $macro_count}]
 puts $handle "  \"macros\": \{[join $macros {, }]\},"
 puts $handle "  \"setup_slack_estimate_ps\": $estimate_slack,"
 puts $handle "  \"setup_slack_ideal_ps\": [format %.1f [worst_slack -max]],"
-puts $handle "  \"paths\": \"$out/paths.rpt\","
-puts $handle "  \"estimate_paths\": \"$out/estimate_top.rpt\","
-puts $handle "  \"endpoints\": \"$out/endpoints.rpt\""
+puts $handle "  \"estimate_paths\": \[\n    [join $estimate_paths ",\n    "]\n  \],"
+puts $handle "  \"unit_paths\": \{\n[join $units ",\n"]\n  \},"
+puts $handle "  \"reports\": \{\"paths\": \"$out/paths.rpt\", \"estimate\": \"$out/estimate_top.rpt\", \"endpoints\": \"$out/endpoints.rpt\"\}"
 puts $handle "\}"
 close $handle

@@ -10,6 +10,7 @@ PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
 SYNTH_THREADS ?= 2
 SYNTH_EFFORT ?= medium
 SYNTH_PATHS ?= 3
+SYNTH_UNIT_PATHS ?= 400
 
 # ASAP7 SLOW CORNER
 # Regular Vt cells at SS, 0.63 V, 100 C. Cells under x1 drive and the scan,
@@ -98,13 +99,15 @@ verilator_coverage --annotate $(1)/annotated --annotate-min 1 $(2) | tail -3
 endef
 
 # SYNTHESIS
-# synthesize: file list, top, constraints, output folder, include folders, reset inputs, defines
+# synthesize: file list, top, constraints, output folder, include folders, reset inputs, defines,
+# units as name=cell pattern
 define synthesize
 mkdir -p $(4)
 SYNTH_TOP=$(2) SYNTH_FILE_LIST=$(1) SYNTH_INCLUDES='$(5)' SYNTH_DEFINES='$(7)' SYNTH_SDC=$(3) SYNTH_OUT=$(4) \
 SYNTH_LIBS='$(ASAP7_LIBS)' SYNTH_MACRO_LIBS='$(MACRO_LIBS)' SYNTH_LEFS='$(ASAP7_LEFS) $(MACRO_LEFS)' \
 SYNTH_DONT_USE='$(ASAP7_DONT_USE)' SYNTH_MACROS='$(MACROS)' SYNTH_RESETS='$(6)' \
 SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_EFFORT=$(SYNTH_EFFORT) SYNTH_PATHS=$(SYNTH_PATHS) \
+SYNTH_UNITS='$(8)' SYNTH_UNIT_PATHS=$(SYNTH_UNIT_PATHS) \
 	gatesyn tools/synth.tcl > $(4)/synth.log 2>&1 || { tail -30 $(4)/synth.log; exit 1; }
 grep -E '^(Note: \[FLOW-04[0-2]\]|Warning|ERROR)' $(4)/synth.log || true
 if grep -q 'SDC-002' $(4)/synth.log; then echo "error: a constraint was not applied"; exit 1; fi
