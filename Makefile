@@ -4,10 +4,14 @@ BUILD := build
 TOP := kpf_rx_framer
 RTL_LIST := rtl/$(TOP).f
 SHIPPED_LISTS := $(RTL_LIST)
-INCLUDE_DIRS := rtl
+RTL_DIR := rtl
+INCLUDE_DIRS := $(RTL_DIR)
 RESETS := rst_ni preset_ni
 SYNTH_DEFINES := KPF_RAM_MACROS
 SDC := syn/$(TOP).sdc
+SYNTH_UNITS := csr=u_csr.* cfg_sync=u_cfg_sync.* reset_sync=u_rst_*.* am_lock=g_lane*.u_am_lock.* \
+	lane_deskew=u_lane_deskew.* lane_xbar=u_lane_xbar.* dec_port=u_dec_port.* \
+	deinterleave=g_slot*.u_deinterleave.* oh_extract=g_slot*.u_oh_extract.* inst_align=u_inst_align.*
 VERILATOR_WAIVERS := lint/verilator.vlt
 SLANG_WAIVERS := lint/slang.waivers
 KNOWN_FAILURES := dv/known_failures.txt
@@ -26,10 +30,18 @@ unit_modules = $(sort $(basename $(notdir $(wildcard dv/unit/$(1)/test_*.py))))
 module_runs = $(addprefix top/,$(TOP_MODULES)) \
 	$(foreach unit,$(UNITS),$(addprefix unit/$(unit)/,$(call unit_modules,$(unit))))
 
+# A file list names the RTL as rtl/FILE. With RTL_DIR set to another folder,
+# such as a changed copy, a simulation reads the RTL from there through a
+# rewritten list in its output folder.
+sim_list = $(if $(filter rtl,$(RTL_DIR)),$(1),$(2)/sources.f)
+define write_sim_list
+$(if $(filter rtl,$(RTL_DIR)),true,mkdir -p $(2) && sed 's|^rtl/|$(RTL_DIR)/|' $(1) > $(2)/sources.f)
+endef
+
 RTL_SOURCES := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f)
 VERILATOR_BUILD := $(BUILD)/test-verilator$(if $(LINE_COVERAGE),-coverage)
 
-.PHONY: all lint elab test test-model test-verilator coverage synth clean FORCE
+.PHONY: all lint elab test test-model test-verilator coverage synth mutants clean FORCE
 .DELETE_ON_ERROR:
 
 all: lint test elab
@@ -60,10 +72,12 @@ $(BUILD)/model/results.xml: FORCE
 	@$(PYTHON) tools/run_pytest.py --out $(@D) $(MODEL_TESTS)
 
 $(BUILD)/test/top/%/results.xml: FORCE
-	@$(call run_cocotb,$(RTL_LIST),$(TOP),$*,$(@D),dv/tests $(DV_PATH),,$(INCLUDE_DIRS))
+	@$(call write_sim_list,$(RTL_LIST),$(@D))
+	@$(call run_cocotb,$(call sim_list,$(RTL_LIST),$(@D)),$(TOP),$*,$(@D),dv/tests $(DV_PATH),,$(INCLUDE_DIRS))
 
 $(BUILD)/test/unit/%/results.xml: FORCE
-	@$(call run_cocotb,$(call unit_list,$(*D)),$(call unit_top,$(*D)),$(*F),$(@D),dv/unit/$(*D) $(DV_PATH),$(*D)/,$(INCLUDE_DIRS) dv/unit/$(*D))
+	@$(call write_sim_list,$(call unit_list,$(*D)),$(@D))
+	@$(call run_cocotb,$(call sim_list,$(call unit_list,$(*D)),$(@D)),$(call unit_top,$(*D)),$(*F),$(@D),dv/unit/$(*D) $(DV_PATH),$(*D)/,$(INCLUDE_DIRS) dv/unit/$(*D))
 
 # Verilator runs the same modules for coverage
 test-verilator: $(foreach run,$(module_runs),$(VERILATOR_BUILD)/$(run)/results.xml)
@@ -90,8 +104,16 @@ coverage:
 
 # SYNTHESIS
 synth:
-	$(call synthesize,$(RTL_LIST),$(TOP),$(SDC),$(BUILD)/synth,$(INCLUDE_DIRS),$(RESETS),$(SYNTH_DEFINES))
+	$(call synthesize,$(RTL_LIST),$(TOP),$(SDC),$(BUILD)/synth,$(INCLUDE_DIRS),$(RESETS),$(SYNTH_DEFINES),$(SYNTH_UNITS))
 	$(PYTHON) syn/report.py $(BUILD)/synth/summary.json
+
+# MUTANTS
+# The deliberate test bugs of mutants/table.csv, each run on its own copy of
+# the RTL.
+MUTANT_JOBS ?= 3
+
+mutants:
+	$(PYTHON) mutants/run.py --out $(BUILD)/mutants --jobs $(MUTANT_JOBS) --make "$(MAKE)"
 
 clean:
 	rm -rf $(BUILD)

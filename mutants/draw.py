@@ -1,12 +1,5 @@
 #!/usr/bin/env python3
-"""Draw the RTL lines of the mutants and write their table.
-
-The candidate lines of the eight units are put in one order by shuf, fed with
-bytes drawn from a fixed seed, so every draw gives the same order. The lines
-are taken in that order while their class and unit still have room, and each
-gets one fault from the fixed operator list. The table is written once. A
-later draw with --add continues the same order and only appends rows.
-"""
+"""Draw the lines of the RTL mutants and write their table."""
 
 import argparse
 import csv
@@ -22,7 +15,7 @@ ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "mutants" / "table.csv"
 SEED = "kpf-rx-framer mutants 1"
 COUNT = 30
-PER_UNIT = 4
+PER_UNIT = 4  # rows of one unit in the first draw, so that every unit is hit
 NOTE = ("# Deliberate test bugs. Each row is one fault, applied by mutants/run.py to a copy "
         "of the RTL and never to rtl/.")
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "verdict"]
@@ -188,6 +181,8 @@ def candidates(path):
     return result
 
 
+# The order of the candidate lines comes from shuf, fed with bytes drawn from
+# SEED, so every draw gives the same order and --add continues it.
 def seed_bytes(size):
     out = bytearray()
     counter = 0

@@ -1,0 +1,254 @@
+#!/usr/bin/env python3
+"""Run each mutant of the table on its own copy of the RTL against its test."""
+
+import argparse
+import csv
+import hashlib
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ET
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = ROOT / "mutants" / "table.csv"
+COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "verdict"]
+# A mutant that survives its test gets a verdict in the table. "test: RUN:NAME"
+# names a further test that must catch it, "equivalent: ..." gives the proof
+# and "waived: ..." the reason, for two mutants at most.
+VERDICTS = ("equivalent:", "waived:")
+ADDED_TEST = "test:"
+WAIVERS_MAX = 2
+SIMULATOR_CASE = "simulator"  # the record the cocotb runner adds for a run without a result
+
+
+def code_of(text):
+    return re.sub(r"\s*//.*$", "", text).strip()
+
+
+def read_table(path):
+    if not path.exists():
+        raise SystemExit(f"error: no table {path}, draw it with mutants/draw.py")
+    with path.open() as handle:
+        rows = list(csv.DictReader(line for line in handle if not line.startswith("#")))
+    for row in rows:
+        missing = [column for column in COLUMNS if row.get(column) is None]
+        if missing:
+            raise SystemExit(f"error: row {row.get('id')} of {path} has no {', '.join(missing)}")
+    return rows
+
+
+def split_test(test):
+    """(module run under build/test, cocotb filter, test name) of a table entry."""
+    run, _, name = test.partition(":")
+    if not run.startswith(("top/", "unit/")) or not name:
+        raise SystemExit(f"error: test '{test}' is not RUN:NAME")
+    module = run.rsplit("/", 1)[-1]
+    return run, f"^{re.escape(module)}\\.{re.escape(name)}$", name
+
+
+def added_test(row):
+    verdict = row["verdict"].strip()
+    return verdict[len(ADDED_TEST):].strip() if verdict.startswith(ADDED_TEST) else None
+
+
+def fresh_rtl(folder):
+    if folder.exists():
+        shutil.rmtree(folder)
+    shutil.copytree(ROOT / "rtl", folder / "rtl")
+    return folder / "rtl"
+
+
+def apply_fault(row, rtl):
+    """Change the row's line in the copy. Returns None, or why the line is gone."""
+    path = rtl / row["file"]
+    if not path.exists():
+        return f"{row['file']} is gone"
+    lines = path.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    places = [index for index, text in enumerate(lines) if code_of(text) == row["old"]]
+    if number - 1 in places:
+        index = number - 1
+    elif len(places) == 1:
+        index = places[0]
+    else:
+        return f"line {number} no longer reads '{row['old']}'"
+    text = lines[index]
+    start = text.index(row["old"])
+    lines[index] = text[:start] + row["new"] + text[start + len(row["old"]):]
+    path.write_text("".join(lines))
+    return None
+
+
+def run_test(make, build, rtl, test, timeout, log_path):
+    """Run one cocotb test on the RTL in rtl. Returns (outcome, detail, seconds)."""
+    run, test_filter, name = split_test(test)
+    results = build / "test" / run / "results.xml"
+    results.unlink(missing_ok=True)
+    # The settings of a calling make would override the ones given here.
+    env = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    env["COCOTB_TEST_FILTER"] = test_filter
+    command = [*make, "-C", str(ROOT), f"BUILD={build}", f"RTL_DIR={rtl}",
+               f"SIM_TIMEOUT={timeout:.0f}", str(results)]
+    started = time.monotonic()
+    with log_path.open("w") as log:
+        log.write(" ".join(command) + "\n\n")
+        log.flush()
+        try:
+            subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, env=env,
+                           timeout=timeout + 120, check=False)
+        except subprocess.TimeoutExpired:
+            return "timeout", "make did not return", time.monotonic() - started
+    seconds = time.monotonic() - started
+    if not results.exists():
+        return "no build", f"no results, see {log_path}", seconds
+    return (*classify(results, name), seconds)
+
+
+# A failed test is a kill, and so is an expired cycle watchdog, which fails
+# the test. A build error, a wall-clock time-out or a crash is not.
+def classify(results, name):
+    root = ET.parse(results).getroot()
+    failed, simulator, ran = [], [], []
+    for case in root.iter("testcase"):
+        problem = case.find("failure")
+        if problem is None:
+            problem = case.find("error")
+        if case.get("name") == SIMULATOR_CASE:
+            if problem is not None:
+                simulator.append(problem.get("message", ""))
+            continue
+        ran.append(case.get("name"))
+        if problem is not None:
+            failed.append(f"{case.get('name')}: {problem.get('message', '')}")
+    failed = [" ".join(text.split()) for text in failed]
+    if failed:
+        return "killed", failed[0][:300]
+    message = " ".join("; ".join(simulator).split())
+    if "stopped after" in message:
+        return "timeout", message[:300]
+    if "errors outside a test" in message:
+        return "killed", message[:300]
+    if not ran:
+        return "no build", message[:300] or "no test ran"
+    if simulator:
+        return "crashed", message[:300]
+    if ran != [name]:
+        return "crashed", f"ran {ran}, expected {name}"
+    return "survived", ""
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("ids", nargs="*", help="mutant ids to run (all by default)")
+    parser.add_argument("--table", type=Path, default=TABLE)
+    parser.add_argument("--out", type=Path, default=ROOT / "build" / "mutants")
+    parser.add_argument("-j", "--jobs", type=int, default=3)
+    parser.add_argument("--make", default="make")
+    parser.add_argument("--timeout-factor", type=float, default=4.0,
+                        help="wall-clock limit of a mutant run, in baseline run times")
+    parser.add_argument("--timeout-min", type=float, default=120.0, help="seconds")
+    args = parser.parse_args()
+    out = args.out.resolve()
+    make = args.make.split()
+
+    rows = read_table(args.table)
+    if args.ids:
+        unknown = set(args.ids) - {row["id"] for row in rows}
+        if unknown:
+            print(f"error: no mutant {', '.join(sorted(unknown))} in {args.table}", file=sys.stderr)
+            return 1
+        rows = [row for row in rows if row["id"] in args.ids]
+    if not rows:
+        print(f"error: {args.table} holds no mutant", file=sys.stderr)
+        return 1
+    table_hash = hashlib.sha256(args.table.read_bytes()).hexdigest()[:12]
+    print(f"{len(rows)} mutants from {args.table} (sha256 {table_hash}), {args.jobs} jobs")
+
+    # BASELINES
+    tests = sorted({row["test"] for row in rows} | {added_test(row) for row in rows if added_test(row)})
+    for test in tests:
+        split_test(test)
+    base_rtl = fresh_rtl(out / "baseline")
+    base = {}
+
+    def run_baseline(index_test):
+        index, test = index_test
+        build = out / "baseline" / f"build{index}"
+        return test, run_test(make, build, base_rtl, test, 3600, out / "baseline" / f"make{index}.log")
+
+    with ThreadPoolExecutor(args.jobs) as pool:
+        for test, (outcome, detail, seconds) in pool.map(run_baseline, enumerate(tests)):
+            base[test] = seconds
+            state = "passes" if outcome == "survived" else f"FAILS ({outcome}: {detail})"
+            print(f"baseline {test}: {state}, {seconds:.0f} s")
+            if outcome != "survived":
+                base[test] = None
+    broken = [test for test, seconds in base.items() if seconds is None]
+
+    # MUTANTS
+    def run_mutant(row):
+        folder = out / row["id"]
+        if base[row["test"]] is None:
+            return row, "not run", "its test fails without the fault", 0.0
+        rtl = fresh_rtl(folder)
+        gone = apply_fault(row, rtl)
+        if gone:
+            return row, "line gone", gone, 0.0
+        timeout = max(args.timeout_min, args.timeout_factor * base[row["test"]])
+        outcome, detail, seconds = run_test(make, folder / "build", rtl, row["test"], timeout, folder / "make.log")
+        further = added_test(row)
+        if outcome != "survived" or further is None:
+            return row, outcome, detail, seconds
+        if base[further] is None:
+            return row, "not run", f"the added test {further} fails without the fault", seconds
+        timeout = max(args.timeout_min, args.timeout_factor * base[further])
+        outcome, detail, more = run_test(make, folder / "added", rtl, further, timeout, folder / "added.log")
+        return row, outcome, f"by the added test {further}: {detail}", seconds + more
+
+    results = []
+    with ThreadPoolExecutor(args.jobs) as pool:
+        for row, outcome, detail, seconds in pool.map(run_mutant, rows):
+            results.append((row, outcome, detail, seconds))
+            print(f"{row['id']} {row['unit']:<13} {row['class']:<8} {outcome:<9} {seconds:5.0f} s  "
+                  f"{row['test']}  {detail[:120]}", flush=True)
+
+    # RESULTS
+    with (out / "results.csv").open("w", newline="") as handle:
+        writer = csv.writer(handle, lineterminator="\n")
+        writer.writerow(["id", "unit", "class", "operator", "test", "outcome", "seconds", "verdict", "detail"])
+        for row, outcome, detail, seconds in results:
+            writer.writerow([row["id"], row["unit"], row["class"], row["operator"], row["test"],
+                             outcome, f"{seconds:.0f}", row["verdict"], detail])
+
+    counts = {}
+    for _, outcome, _, _ in results:
+        counts[outcome] = counts.get(outcome, 0) + 1
+    print("\n" + ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
+    print(f"results in {out / 'results.csv'}")
+
+    # VERDICT
+    problems = [f"baseline of {test} fails" for test in broken]
+    waived = [row["id"] for row in read_table(args.table) if row["verdict"].startswith("waived:")]
+    if len(waived) > WAIVERS_MAX:
+        problems.append(f"{len(waived)} mutants waived ({', '.join(waived)}), at most {WAIVERS_MAX} allowed")
+    for row, outcome, detail, _ in results:
+        if outcome == "survived" and added_test(row):
+            problems.append(f"{row['id']} also survived its added test {added_test(row)}")
+        elif outcome == "survived" and not row["verdict"].startswith(VERDICTS):
+            problems.append(f"{row['id']} survived {row['test']} with no verdict in the table")
+        elif outcome in ("no build", "line gone"):
+            problems.append(f"{row['id']}: {outcome}, the row leaves the table and a new draw replaces it")
+        elif outcome in ("timeout", "crashed", "not run"):
+            problems.append(f"{row['id']}: {outcome}, no result")
+    for problem in problems:
+        print(f"error: {problem}", file=sys.stderr)
+    return 1 if problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
