@@ -1,0 +1,452 @@
+Test plan
+=========
+
+``kpf_rx_framer`` is verified at the top level by pyuvm tests in ``dv/tests``,
+which drive all 32 lanes, answer the decoder port and read every register
+through APB. The three hardest units, marker lock, the deinterleave gearbox
+and instance alignment, also have cocotb testbenches of their own in
+``dv/unit``. Every stimulus and every expected value comes from the reference
+model ``kpf_model``, which is written from the interface and format
+specifications. The model has its own pytest tests in ``dv/tests/unit_model``.
+
+Every module runs on the simulator in ``make test`` and under Verilator in
+``make coverage``. Line and branch coverage comes from the Verilator run, and
+the cover points below are sampled from the top-level ports in that run.
+
+Features and tests
+------------------
+
+A test is named as ``module.Class`` for the top level and as
+``unit/module.function`` for a unit testbench.
+
+Use cases
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Use case
+     - Tests
+   * - 1. Cold bring-up of a bonded 4 x 200G group with random offsets, lane
+       swaps across PHYs and skew, lock within four marker periods, 20 frames
+       per instance compared
+     - test_lane_side.BondedColdBringup, BondedColdBringupM7
+   * - 2. Full load in every PHY kind, no block lost or duplicated, latency
+       at most 64 cycles at zero skew
+     - test_full_load.Full800G, Full400GTwoGroups, Full400GBonded,
+       Full200GFourGroups, Full200GBonded, Full100GEightGroups, FullBondedMix,
+       test_bringup_100g.BringupM4Aligned
+   * - 3. Ride-through of line errors: marker hits, four misses, uncorrectable
+       spans, PRBS with no false lock
+     - test_line_errors.MarkerHits, MarkerMisses, UncorrectableSpans,
+       PayloadWordGaps, test_prbs.PrbsNoLock,
+       am_lock/test_am_lock.marker_bit_errors, marker_error_limits,
+       prbs_never_locks
+   * - 4. Group 2 from 2 x 100G to 1 x 200G while the other groups run
+     - test_reconfig.Reconfig2x100To200
+   * - 5. Skew at the limit passes, one more raises the alarm and silences
+       the group
+     - test_lane_side.LaneLag126, LaneLag128, LaneLag129,
+       test_inst_skew.InstanceLag463, InstanceLag512, InstanceLag513,
+       PhySkew1100ns, inst_align/test_inst_align.lag_at_limit,
+       lag_over_limit
+
+Corner cases
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Corner case
+     - Tests
+   * - Marker across a cycle boundary at every offset
+     - test_corners.MarkerPositionsM5, MarkerPositionsM7,
+       am_lock/test_am_lock.lock_at_every_offset,
+       deinterleave/test_deinterleave.marker_positions
+   * - Gearbox wrap at the frame boundary
+     - test_corners.GearboxWrapM4, GearboxWrapM6, SmallestM, LargestM
+   * - Uncorrectable span over the OH block
+     - test_corners.OhUncorrectable, test_line_errors.UncorrectableSpans
+   * - One PHY of a group lost and restored
+     - test_corners.PhyLost, inst_align/test_inst_align.member_loss
+   * - m at both ends of its range
+     - test_corners.SmallestM, LargestM, test_bringup_100g.BringupM4,
+       BringupM255
+
+Design review cases
+~~~~~~~~~~~~~~~~~~~
+
+The failing cases and their fixes are kept in the design review table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Case
+     - Tests
+   * - DR-1
+     - Every top-level test leaves gaps on marker-only words,
+       test_line_errors.PayloadWordGaps
+   * - DR-2
+     - test_reconfig.Reconfig2x100To200, test_registers.RegSlaveErrors
+   * - DR-3
+     - test_lane_side.LaneLag126, LaneLag128, LaneLag129,
+       test_inst_skew.InstanceLag463, InstanceLag512, InstanceLag513,
+       inst_align/test_inst_align.lag_at_limit, lag_over_limit
+   * - DR-4
+     - test_inst_skew.PhySkew1100ns
+   * - DR-5
+     - test_corners.OhUncorrectable, test_line_errors.UncorrectableSpans,
+       inst_align/test_inst_align.bonded_groups
+   * - DR-6
+     - test_resets.DataResetMidTraffic
+   * - DR-7
+     - test_resets.DataResetMidTraffic, RegisterResetMidTraffic
+   * - DR-8
+     - The lane equality assertion in every top-level test,
+       test_full_load.Full800G, Full100GEightGroups
+   * - DR-9
+     - test_full_load.FullDecLatency1, FullDecLatency2, FullDecLatency127,
+       FullDecLatency128
+   * - S1
+     - test_review_cases.S1GidChangeInRun,
+       inst_align/test_inst_align.ids_change_in_run
+   * - S2
+     - test_review_cases.S2LaneDark, S2NoSignal
+   * - S3
+     - test_review_cases.S3ResetWithLaneEvents
+
+Receive behaviour
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Feature
+     - Tests
+   * - Lane lock, hunt, confirmation and unlock
+     - am_lock/test_am_lock (all nine tests), test_line_errors.MarkerMisses,
+       test_cov_lock.ThirdMarkerBad
+   * - One PHY of each kind, any slice
+     - test_lane_side.SinglePhy100G, SinglePhy200G, SinglePhy400G,
+       SinglePhy800G, test_bringup_100g.BringupBase5
+   * - Eight groups at once
+     - test_groups.EightGroups100G, test_full_load.Full100GEightGroups
+   * - Lane map check and recovery
+     - test_lane_side.MapErrorDuplicate, MapErrorRecovery, MapErrorOutOfRange
+   * - Deinterleave of every kind, gaps, teardown
+     - deinterleave/test_deinterleave (all nine tests)
+   * - Frame and multiframe alignment with bad FAW, CRC and MFAS
+     - test_cov_oh_faults.OhFieldFaults
+   * - Instance alignment, member IDs and teardown
+     - inst_align/test_inst_align.single_phy_groups, member_ids_in_wait,
+       teardown, test_review_cases.S1GidChangeInRun,
+       test_cov_group_states.MidGlitches
+
+Registers and resets
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Feature
+     - Tests
+   * - Reset values and the drain after release
+     - test_registers.RegResetValues
+   * - Access types, read-only and counter writes
+     - test_registers.RegAccessTypes
+   * - Every pslverr case
+     - test_registers.RegSlaveErrors
+   * - One wait state, back to back
+     - test_registers.RegWaitStates
+   * - W1C and irq_o timing
+     - test_registers.RegIrqW1C, RegDecErrCollisions
+   * - Clear on read against events
+     - test_registers.RegClearOnRead, RegDecErrCollisions
+   * - Saturation of every counter kind
+     - test_registers.RegCounterSaturation,
+       test_cov_counters.DecoderAndBitErrorSaturation, SkewAlarmSaturation
+   * - ``rst_ni`` alone in mid-traffic, access right after release
+     - test_resets.DataResetMidTraffic, test_review_cases.S3ResetWithLaneEvents
+   * - ``preset_ni`` alone in mid-traffic, access right after release
+     - test_resets.RegisterResetMidTraffic
+   * - Each reset alone with no group enabled, access right after release
+     - test_cov_resets.IdleResets
+   * - Random initial state
+     - test_resets.RandomInitialState
+
+Cover points
+------------
+
+Under Verilator the covergroups of SystemVerilog report nothing, so the cover
+points are sampled in Python with cocotb-coverage. ``kpf_env.cover_points``
+samples the top-level ports once per cycle at the falling edge and keeps a
+shadow of the enables, drains and DEC_LATENCY from the APB transfers it sees.
+It only reads, so it can be attached to any top-level test without a change to
+the test:
+
+- as a component, ``CoverPointMonitor("cover", env)`` in an environment,
+- or by naming ``kpf_env.cover_hook`` ahead of the test module in
+  ``COCOTB_TEST_MODULES``, which samples every pyuvm test of that module.
+
+Each run writes ``cover_points.yml`` beside its ``results.xml``.
+``dv/coverage/cover_report.py`` adds them up over a regression and fails when
+any bin was never hit. A bin that cannot be hit is excluded in
+``dv/coverage/cover_exclusions.txt`` with its reason. The lags are set by the
+stimulus and cannot be seen at the ports, so their bins are taken from the
+results, as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Cover point
+     - Bins
+     - Sampled from
+   * - kpf.decoder.marker_position
+     - marker tag at symbol 0 to 5
+     - ``dec_mtag_o`` of a valid word
+   * - kpf.blocks.port, kpf.blocks.oh_port
+     - ports 0 to 7
+     - ``blk_valid_o``, ``blk_sof_o``
+   * - kpf.blocks.errored
+     - errored payload block, errored OH block
+     - ``blk_err_o``
+   * - kpf.blocks.groups_at_once
+     - 1 to 8 groups presenting blocks in one cycle
+     - ``blk_valid_o``
+   * - kpf.running.kind
+     - 100G, 200G, 400G, 800G
+     - first block of each enabled group
+   * - kpf.running.nphy
+     - NPHY 1, 2, 4, 8
+     - first block of each enabled group
+   * - kpf.running.m
+     - 4, 255, other multiple of 6, other
+     - first block of each enabled group
+   * - kpf.running.dec_latency
+     - DEC_LATENCY 1, 2, 3 to 126, 127, 128
+     - first block of each enabled group
+   * - kpf.registers.read, kpf.registers.write
+     - every register of the map
+     - completed transfers
+   * - kpf.registers.pslverr
+     - 16 refusal rules: unmapped read and write, strobes, the limits of
+       MARKER_ERR_MAX, UNLOCK_MISSES and DEC_LATENCY, DEC_LATENCY while
+       enabled or draining, GRP_CFG of an enabled or draining group, NPHY,
+       BASE, past slice 7, M, overlap with an enabled or draining group
+     - transfers with ``pslverr_o``, counted when exactly one rule applies
+   * - kpf.registers.limit_accepted
+     - MARKER_ERR_MAX 0 and 120, UNLOCK_MISSES 1 and 15, DEC_LATENCY 1 and
+       128
+     - accepted writes
+   * - kpf.groups.state
+     - WAIT, ARM, FILL, RUN
+     - GRP_STATUS reads of enabled groups. ARM is short and is seen only by
+       the back-to-back reads of test_cov_group_states.MidGlitches
+   * - kpf.groups.flag
+     - all lanes locked, map committed, map error, member error
+     - GRP_STATUS reads
+   * - kpf.slots.status
+     - IF, IM, LOF, LOM
+     - SLOT_STATUS reads
+   * - kpf.lanes.phase
+     - symbol phase 0 to 9 of a locked lane
+     - LANE_STATUS reads
+   * - kpf.irq.cause
+     - the nine interrupt causes
+     - IRQ_STATUS0 to IRQ_STATUS2 reads
+   * - kpf.irq.output
+     - asserted, released
+     - ``irq_o``
+   * - kpf.counters.nonzero, kpf.counters.saturated
+     - every counter register read non-zero, a read of ``32'hFFFF_FFFF``
+     - counter reads
+   * - kpf.resets.pulse
+     - both resets, each reset alone under traffic, each alone while idle
+     - ``rst_ni``, ``preset_ni``, traffic meaning a block in the 1000
+       cycles before the reset
+   * - kpf.resets.early_access
+     - setup phase at most 4 edges after the release of each reset
+     - ``psel_i``, ``penable_i``
+   * - kpf.results.lane_lag
+     - 126 (test_lane_side.LaneLag126 or test_bringup_100g.BringupM4LaneLag126),
+       128 (LaneLag128), 129 (LaneLag129)
+     - passed tests
+   * - kpf.results.instance_lag
+     - 463, 512, 513 (test_inst_skew.InstanceLag463, 512, 513), 495 cycles
+       between PHYs with 126 inside each (PhySkew1100ns)
+     - passed tests
+
+Line and branch coverage
+------------------------
+
+The target is 90 % of the RTL's lines and 90 % of its branches, over all
+modules of ``dv/tests`` and ``dv/unit`` together. ``dv/coverage/check.py``
+reads the coverage data of ``make coverage``, takes out the exclusions of
+``dv/coverage/exclusions.txt`` and fails below the target, on missing or
+unreadable data, on an exclusion without a reason, and on an exclusion that no
+longer finds a point that was missed. An exclusion names a file, a line or a
+range, and the reason.
+
+Verilator keeps separate branch points for each parameter specialization of
+a module, and again for the same module under its unit testbench. A branch
+counts as hit only where it was taken. We keep this count, which is stricter
+than one count per source branch, while a line counts as hit when any of its
+points was.
+
+We exclude only code that cannot run in a correct design or that the tool
+cannot count:
+
+- the constant function of the CRC matrix, which runs at elaboration,
+- the comparisons that only feed the lane equality assertions,
+- the default arm of the read data case, which a mapped read never reaches,
+- the arms of ``tick_count`` that end in ``return``, which Verilator never
+  counts.
+
+Results
+-------
+
+We ran ``make coverage`` with seed 1, which runs every module of
+``dv/tests`` and ``dv/unit`` under Verilator, and the top-level modules once
+more with ``kpf_env.cover_hook`` for the cover points. Every test passed on
+both runs. The five ``test_cov_*`` modules were written to close the holes
+that the first run left, and they also pass on the simulator. The figures
+below are after the exclusions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines hit
+     - %
+     - Branches hit
+     - %
+   * - ``kpf_am_lock.sv``
+     - 260/261
+     - 99.6
+     - 624/630
+     - 99.0
+   * - ``kpf_cfg_sync.sv``
+     - 9/9
+     - 100.0
+     - 2/2
+     - 100.0
+   * - ``kpf_csr.sv``
+     - 176/176
+     - 100.0
+     - 69/69
+     - 100.0
+   * - ``kpf_csr_cfg.sv``
+     - 55/55
+     - 100.0
+     - 30/30
+     - 100.0
+   * - ``kpf_csr_counter.sv``
+     - 12/12
+     - 100.0
+     - 56/56
+     - 100.0
+   * - ``kpf_dec_port.sv``
+     - 119/119
+     - 100.0
+     - 57/57
+     - 100.0
+   * - ``kpf_deinterleave.sv``
+     - 87/87
+     - 100.0
+     - 1467/1536
+     - 95.5
+   * - ``kpf_deinterleave_gearbox.sv``
+     - 75/75
+     - 100.0
+     - 178/178
+     - 100.0
+   * - ``kpf_inst_align.sv``
+     - 78/78
+     - 100.0
+     - 208/208
+     - 100.0
+   * - ``kpf_inst_align_fifo.sv``
+     - 57/57
+     - 100.0
+     - 144/144
+     - 100.0
+   * - ``kpf_inst_align_grp.sv``
+     - 69/69
+     - 100.0
+     - 154/154
+     - 100.0
+   * - ``kpf_lane_deskew.sv``
+     - 185/188
+     - 98.4
+     - 94/97
+     - 96.9
+   * - ``kpf_lane_deskew_fifo.sv``
+     - 97/97
+     - 100.0
+     - 28/28
+     - 100.0
+   * - ``kpf_lane_xbar.sv``
+     - 179/179
+     - 100.0
+     - 90/90
+     - 100.0
+   * - ``kpf_oh_extract.sv``
+     - 201/201
+     - 100.0
+     - 42/42
+     - 100.0
+   * - ``kpf_oh_extract_crc.sv``
+     - 23/23
+     - 100.0
+     - 14/14
+     - 100.0
+   * - ``kpf_pkg.sv``
+     - 8/10
+     - 80.0
+     - 0/0
+     - -
+   * - ``kpf_ram_1r1w.sv``
+     - 6/6
+     - 100.0
+     - 24/24
+     - 100.0
+   * - ``kpf_reset_sync.sv``
+     - 2/2
+     - 100.0
+     - 0/0
+     - -
+   * - Total
+     - 1698/1704
+     - 99.6
+     - 3281/3359
+     - 97.7
+
+All 175 bins of the cover points were hit. One more bin, the alignment alarm
+of ``kpf.irq.cause``, is excluded in ``dv/coverage/cover_exclusions.txt``
+with its reason.
+
+The points that stay unhit are:
+
+- ``kpf_am_lock.sv`` line 426 under the marker lock testbench, where no test
+  makes the second confirmation fail (test_cov_lock.ThirdMarkerBad does so
+  at the top level),
+- ``kpf_am_lock.sv`` line 471, a load with no shift, and lines 516 and 517,
+  lock taken with no output marker in the same cycle, which no test aims at,
+- ``kpf_deinterleave.sv`` lines 57 to 59, 87 to 89, 126 to 130 and 182 to
+  188 under the deinterleave testbench, which never disables slots 4 to 7
+  out of reset,
+- ``kpf_lane_deskew.sv`` lines 276, 277, 352, 353, 379 and 380, the
+  alignment alarm, which we believe cannot be raised from the ports for the
+  reason given with the cover point exclusion,
+- ``kpf_pkg.sv`` lines 81 and 82, the function ``kind_q``, which never runs
+  in simulation.
+
+The alignment alarm is not excluded from line and branch coverage, because
+the argument has not been proved. A small-size proof of the deskew would
+settle it.
