@@ -52,6 +52,9 @@ gatesyn lint --top $(2) --rules chip --no-latches --ours $(3)/macros.v --empty-b
 endef
 
 # SIMULATION
+# random_start_args: modules that start from random two-state values
+random_start_args = --two-state=random:$(SEED) $(addprefix --two-state-module ,$(1))
+
 # cocotb runs on the simulator through the VPI library of Icarus.
 # run_cocotb: file list, top, test module, output folder, Python path, name prefix, include folders
 define run_cocotb
@@ -82,11 +85,13 @@ verilator -cc --exe -Mdir $(3) --top-module $(2) --vpi --public-flat-rw --prefix
 $(MAKE) -s -C $(3) -f Vtop.mk > $(3)/make.log 2>&1 || { tail -50 $(3)/make.log; exit 1; }
 endef
 
-# run_cocotb_verilator: model folder, top, test module, output folder, Python path, name prefix
+# run_cocotb_verilator: model folder, top, test module, output folder, Python path, name prefix,
+# modules imported ahead of the test module
+comma := ,
 define run_cocotb_verilator
 $(PYTHON) tools/cocotb_run.py --messages verilator --module $(3) --toplevel $(2) --out $(4) \
 	$(addprefix --pythonpath ,$(5)) --seed $(SEED) --timeout $(SIM_TIMEOUT) --prefix '$(6)' \
-	--env COCOTB_TRUST_INERTIAL_WRITES=1 -- \
+	--env COCOTB_TRUST_INERTIAL_WRITES=1 $(if $(7),--env COCOTB_TEST_MODULES=$(7)$(comma)$(3)) -- \
 	$(1)/$(2) +verilator+seed+$(SEED) +verilator+rand+reset+$(VERILATOR_RESET_VALUES) +verilator+error+limit+1000000 \
 	+verilator+coverage+file+$(4)/coverage.dat
 endef
