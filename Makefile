@@ -41,7 +41,7 @@ endef
 RTL_SOURCES := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f)
 VERILATOR_BUILD := $(BUILD)/test-verilator$(if $(LINE_COVERAGE),-coverage)
 
-.PHONY: all lint elab test test-model test-verilator coverage synth mutants clean FORCE
+.PHONY: all lint elab test test-model test-verilator coverage coverage-check formal synth mutants clean FORCE
 .DELETE_ON_ERROR:
 
 all: lint test elab
@@ -62,7 +62,8 @@ elab:
 	$(call elab_check,$(RTL_LIST),$(TOP),$(BUILD)/elab,$(SYNTH_DEFINES))
 
 # SIMULATION
-test: $(BUILD)/model/results.xml $(foreach run,$(module_runs),$(BUILD)/test/$(run)/results.xml)
+test: $(BUILD)/model/results.xml $(foreach run,$(module_runs),$(BUILD)/test/$(run)/results.xml) \
+	$(BUILD)/test/random_start/test_resets/results.xml
 	@$(PYTHON) tools/test_summary.py --known $(KNOWN_FAILURES) --save $(BUILD)/test/summary.txt $^
 
 test-model: $(BUILD)/model/results.xml
@@ -79,6 +80,18 @@ $(BUILD)/test/unit/%/results.xml: FORCE
 	@$(call write_sim_list,$(call unit_list,$(*D)),$(@D))
 	@$(call run_cocotb,$(call sim_list,$(call unit_list,$(*D)),$(@D)),$(call unit_top,$(*D)),$(*F),$(@D),dv/unit/$(*D) $(DV_PATH),$(*D)/,$(INCLUDE_DIRS) dv/unit/$(*D))
 
+# Every unit starts from random two-state values. The reset synchronizers
+# stay four-state, because one that starts random can release its internal
+# reset before it has sampled the reset input, and the assertions would then
+# check state that was never reset.
+RANDOM_START_UNITS := kpf_csr kpf_cfg_sync kpf_am_lock kpf_lane_deskew kpf_lane_xbar \
+	kpf_dec_port kpf_deinterleave kpf_oh_extract kpf_inst_align
+
+$(BUILD)/test/random_start/%/results.xml: export COCOTB_TEST_FILTER = RandomInitialState
+$(BUILD)/test/random_start/%/results.xml: SIM_ARGS += $(call random_start_args,$(RANDOM_START_UNITS))
+$(BUILD)/test/random_start/%/results.xml: FORCE
+	@$(call run_cocotb,$(RTL_LIST),$(TOP),$*,$(@D),dv/tests $(DV_PATH),random_start/,$(INCLUDE_DIRS))
+
 # Verilator runs the same modules for coverage
 test-verilator: $(foreach run,$(module_runs),$(VERILATOR_BUILD)/$(run)/results.xml)
 	@$(PYTHON) tools/test_summary.py --known $(KNOWN_FAILURES) --save $(VERILATOR_BUILD)/summary.txt $^
@@ -87,7 +100,7 @@ $(VERILATOR_BUILD)/model/top/$(TOP): $(RTL_SOURCES)
 	$(call build_verilator,$(RTL_LIST),$(TOP),$(@D),$(INCLUDE_DIRS))
 
 $(VERILATOR_BUILD)/top/%/results.xml: $(VERILATOR_BUILD)/model/top/$(TOP) FORCE
-	@$(call run_cocotb_verilator,$(VERILATOR_BUILD)/model/top,$(TOP),$*,$(@D),dv/tests $(DV_PATH),)
+	@$(call run_cocotb_verilator,$(VERILATOR_BUILD)/model/top,$(TOP),$*,$(@D),dv/tests $(DV_PATH),,$(if $(LINE_COVERAGE),kpf_env.cover_hook))
 
 define unit_rules
 $(VERILATOR_BUILD)/model/unit/$(1)/$(call unit_top,$(1)): $(RTL_SOURCES) $(wildcard dv/unit/$(1)/*.sv dv/unit/$(1)/*.f)
@@ -101,6 +114,15 @@ $(foreach unit,$(UNITS),$(eval $(call unit_rules,$(unit))))
 coverage:
 	$(MAKE) LINE_COVERAGE=1 test-verilator
 	$(call coverage_report,$(BUILD)/coverage,$$(find $(BUILD)/test-verilator-coverage -name coverage.dat))
+
+# Line and branch figures after the exclusions, and the cover points of the test plan
+coverage-check:
+	$(PYTHON) dv/coverage/check.py $(BUILD)/coverage/coverage.info
+	$(PYTHON) dv/coverage/cover_report.py $(BUILD)/test-verilator-coverage
+
+# PROOFS
+formal:
+	$(PYTHON) formal/run_formal.py --out $(BUILD)/formal
 
 # SYNTHESIS
 synth:
