@@ -23,6 +23,7 @@ COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "tes
 VERDICTS = ("equivalent:", "waived:")
 ADDED_TEST = "test:"
 WAIVERS_MAX = 2
+MOVE_LIMIT = 40
 SIMULATOR_CASE = "simulator"  # the record the cocotb runner adds for a run without a result
 
 
@@ -70,13 +71,14 @@ def apply_fault(row, rtl):
         return f"{row['file']} is gone"
     lines = path.read_text().splitlines(keepends=True)
     number = int(row["line"])
-    places = [index for index, text in enumerate(lines) if code_of(text) == row["old"]]
-    if number - 1 in places:
-        index = number - 1
-    elif len(places) == 1:
-        index = places[0]
-    else:
+    # Edits above a line move it. The nearest line with the same text is taken,
+    # within MOVE_LIMIT lines and only where no other one is as near.
+    places = sorted((abs(index - (number - 1)), index) for index, text in enumerate(lines)
+                    if code_of(text) == row["old"])
+    near = [index for distance, index in places if distance == places[0][0]] if places else []
+    if len(near) != 1 or places[0][0] > MOVE_LIMIT:
         return f"line {number} no longer reads '{row['old']}'"
+    index = near[0]
     text = lines[index]
     start = text.index(row["old"])
     lines[index] = text[:start] + row["new"] + text[start + len(row["old"]):]
