@@ -61,7 +61,31 @@ tool that runs each step and their versions.
 |---|---|---|---|
 | Latency, lane input to block output, excluding the decoder port | at most 64 cycles | 23 to 25 cycles | `make test` (test_bringup_100g, test_lane_side) |
 | Lock time after the last lane turns valid, m = 4 | four marker periods (693 cycles) | 647 to 656 cycles | `make test` (test_bringup_100g, test_lane_side) |
+| Blocks lost or duplicated at full load, every PHY kind | none | none | `make test` (test_full_load) |
+| Cells, registers, macros (full size, slow corner) | | 458,689 cells, 95,009 registers, 193 fakeregfile_128x64 | `make synth` |
+| Setup slack at 450 MHz (2222 ps), layout estimate | at least 0 | +34 ps | `make synth` |
+| Setup slack at 450 MHz, ideal clock, worst unit | at least 0 | -77.9 ps in kpf_inst_align, 11 endpoints | `make synth` |
+| Line and branch coverage | 90% each | 99.6% lines, 97.7% branches | `make coverage coverage-check` |
+| Proofs at small sizes | deskew release, lane map permutation, instance FIFO order | all proven, depths in formal/ | `make formal` |
+| Mutants | every one killed or proven equivalent, at most two waived | 29 of 30 killed, M19 proven equivalent, none waived | `make mutants` |
 
 ## Known issues
 
-- None yet recorded.
+- The path from the group configuration to the slot FIFO pointers in
+  kpf_inst_align misses 450 MHz by 77.9 ps on the ideal-clock figure of
+  `make synth` (11 endpoints). The layout estimate meets the clock with
+  34 ps to spare. Two attempts were made on this path. Registering the group
+  shape made it worse and was reverted, and stepping the FIFO pointers ahead
+  of their enables brought it to the figure above.
+- The read-side alignment alarm of kpf_lane_deskew has not been raised by any
+  test. We believe it cannot be reached from the ports, because a locked lane
+  tags markers at its predicted positions and a loss of lock tears the PHY
+  down first. That is argued, not proven, and its lines stay uncovered.
+- Mutant M19 survives its test and is proven equivalent (a 3-bit counter
+  that counts down from 0 reaches 4 in the same four steps). The proof takes
+  about 21 minutes, so `make mutants` uses the recorded verdict and
+  `python3 mutants/prove.py M19` reruns it outside CI.
+- Layout, equivalence of the routed netlist and a gate-level run from unknown
+  state (`make pnr`) are not built.
+- The ARM state of a group lasts about one cycle, so its cover point is hit
+  by APB polling in only some realignments of test_cov_group_states.
