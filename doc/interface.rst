@@ -133,7 +133,8 @@ Decoder port
 The framer sends every deskewed, reordered lane word on the decoder port with
 ``dec_valid_o`` high, and its marker tag. The tag is ``{present, pos[2:0]}``:
 when ``present`` is set, a marker starts at symbol ``pos`` of the word.
-Words of marker symbols only are sent too.
+Words of marker symbols only are sent too. Lanes of disabled slices, and
+cycles without a word, are sent with valid low and all data zero.
 
 The decoder returns each word exactly DEC_LATENCY cycles later: a word sent in
 the cycle ending at edge ``t`` comes back on ``dec_data_i`` in the cycle ending
@@ -465,7 +466,8 @@ both set, and follows them by one cycle.
      - RO
      - 0
      - locked in 0, LANE in 12:8, symbol phase (0 to 9) in 19:16, COUNT in
-       31:24
+       31:24 (all zero while not locked; the phase is the bit of the lane
+       word at which a symbol starts)
    * - ``0x280 + 4l``
      - LANE_BITERR_CNT
      - RC
