@@ -68,17 +68,20 @@ module kpf_fv_inst_align_fifo #(
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      f_start_empty : assert (u_fifo.formal_past_q || ((u_fifo.count_q == '0)
+      f_start_empty :
+      assert (u_fifo.formal_past_q || ((u_fifo.count_q == '0)
           && (u_fifo.ram_count_q == '0) && (u_fifo.skid_count_q == '0) && !u_fifo.inflight_q
           && (u_fifo.wptr_q == '0) && (u_fifo.rptr_q == '0)
           && (u_fifo.formal_wr_q == '0) && (u_fifo.formal_rd_q == '0)));
     end
     if (rst_ni && u_fifo.formal_past_q) begin
-      f_count_sum : assert (u_fifo.count_q == u_fifo.ram_count_q
+      f_count_sum :
+      assert (u_fifo.count_q == u_fifo.ram_count_q
           + COUNT_W'(u_fifo.skid_count_q) + COUNT_W'(u_fifo.inflight_q));
       f_numbers : assert (u_fifo.formal_wr_q - u_fifo.formal_rd_q == WIDTH'(u_fifo.count_q));
       f_pointers : assert (u_fifo.wptr_q == ADDR_W'(u_fifo.rptr_q + u_fifo.ram_count_q));
-      f_skid_ahead : assert ((u_fifo.ram_count_q == '0)
+      f_skid_ahead :
+      assert ((u_fifo.ram_count_q == '0)
           || (COUNT_W'(u_fifo.skid_count_q) + COUNT_W'(u_fifo.inflight_q) == COUNT_W'(2)));
       f_skid_order : assert (skid_ok);
       f_ram_order : assert (ram_ok);

@@ -8,8 +8,8 @@ module kpf_fv_lane_deskew
     localparam int unsigned SLICES     = LANES / LANES_PER_SLICE,
     localparam int unsigned FILL_W     = $clog2(FIFO_DEPTH + 3)
 ) (
-    input logic                             clk_i,
-    input logic                             rst_ni,
+    input logic                              clk_i,
+    input logic                              rst_ni,
     input kpf_slice_cfg_t   [    SLICES-1:0] slice_cfg_i,
     input kpf_lock_word_t   [     LANES-1:0] word_i,
     input kpf_lane_status_t [     LANES-1:0] lane_status_i,
@@ -85,7 +85,8 @@ module kpf_fv_lane_deskew
         f_idle_empty : assert (u_deskew.armed_q[h] || (u_deskew.phy_lanes_q[h] == '0));
         f_teardown_armed : assert (!u_deskew.teardown_q[h] || u_deskew.armed_q[h]);
         f_disjoint : assert (disjoint);
-        f_unread_fresh : assert (!u_deskew.armed_q[h] || u_deskew.popped_q[h]
+        f_unread_fresh :
+        assert (!u_deskew.armed_q[h] || u_deskew.popped_q[h]
             || ((u_deskew.phy_lanes_q[h] & used_q) == '0));
       end
     end
@@ -130,7 +131,8 @@ module kpf_fv_lane_deskew
         f_fill_sum : assert (u_deskew.g_lane[l].u_fifo.fill_q == FILL_W'(holds_count));
         f_holds_started : assert (!holds || u_deskew.g_lane[l].u_fifo.started_q);
         f_skid_room : assert (skid_count + 3'(u_deskew.g_lane[l].u_fifo.inflight_q) <= 3'd2);
-        f_skid_ahead : assert ((u_deskew.g_lane[l].u_fifo.ram_count_q == '0)
+        f_skid_ahead :
+        assert ((u_deskew.g_lane[l].u_fifo.ram_count_q == '0)
             || (skid_count + 3'(u_deskew.g_lane[l].u_fifo.inflight_q) == 3'd2));
         f_fresh_head : assert (fresh_ok);
         f_primed : assert (primed_ok);

@@ -6,8 +6,8 @@ module kpf_fv_lane_xbar
     localparam int unsigned SLICES = LANES / LANES_PER_SLICE,
     localparam int unsigned LANE_W = $clog2(LANES)
 ) (
-    input logic                             clk_i,
-    input logic                             rst_ni,
+    input logic                              clk_i,
+    input logic                              rst_ni,
     input kpf_slice_cfg_t   [    SLICES-1:0] slice_cfg_i,
     input kpf_grp_cfg_t     [NUM_GROUPS-1:0] grp_cfg_i,
     input kpf_lane_status_t [     LANES-1:0] lane_status_i,
@@ -165,7 +165,8 @@ module kpf_fv_lane_xbar
   always @(posedge clk_i) begin
     if (rst_ni) begin
       c_swap : cover (u_xbar.owned_q[0] && (u_xbar.sel_q[0] == LANE_W'(1)));
-      c_cross : cover (u_xbar.table_on_q[u_xbar.MAP_DELAY-1][0]
+      c_cross :
+      cover (u_xbar.table_on_q[u_xbar.MAP_DELAY-1][0]
           && (u_xbar.table_q[u_xbar.MAP_DELAY-1][0] == LANE_W'(LANES_PER_SLICE)));
     end
   end

@@ -249,16 +249,16 @@ module kpf_am_lock
   // The lowest offset with a SYNC match is taken, first by symbol and then by bit inside it.
   // The lane and count checks run at every offset beside the search, and the first match
   // only selects among the results, to keep the checks off the end of the priority chain.
-  logic [ SYMS_PER_WORD-1:0] group_hit;
-  logic [ SYMS_PER_WORD-1:0] group_first;
-  logic [   NUM_OFFSETS-1:0] cand_first;
-  logic [   NUM_OFFSETS-1:0] cand_select;  // offset 0 without a match
-  logic [   NUM_OFFSETS-1:0] offset_ok;
-  logic [     SYM_POS_W-1:0] cand_pos;
-  logic [       PHASE_W-1:0] cand_phase;
-  logic [       COUNT_W-1:0] cand_lane;
-  logic [       COUNT_W-1:0] cand_count;
-  logic                      cand_ok;
+  logic [SYMS_PER_WORD-1:0] group_hit;
+  logic [SYMS_PER_WORD-1:0] group_first;
+  logic [  NUM_OFFSETS-1:0] cand_first;
+  logic [  NUM_OFFSETS-1:0] cand_select;  // offset 0 without a match
+  logic [  NUM_OFFSETS-1:0] offset_ok;
+  logic [    SYM_POS_W-1:0] cand_pos;
+  logic [      PHASE_W-1:0] cand_phase;
+  logic [      COUNT_W-1:0] cand_lane;
+  logic [      COUNT_W-1:0] cand_count;
+  logic                     cand_ok;
 
   always_comb begin
     for (int pos = 0; pos < SYMS_PER_WORD; pos++) begin
@@ -281,9 +281,9 @@ module kpf_am_lock
     end
 
     cand_select = cand_first | NUM_OFFSETS'(~|group_hit);
-    cand_pos   = '0;
+    cand_pos = '0;
     cand_phase = '0;
-    cand_lane  = '0;
+    cand_lane = '0;
     cand_count = '0;
     for (int pos = 0; pos < SYMS_PER_WORD; pos++) begin
       for (int bit_idx = 0; bit_idx < SYM_W; bit_idx++) begin

@@ -167,12 +167,16 @@ module kpf_lane_deskew_fifo
   always_comb begin
     write_addr_d = ram_write ? write_addr_q + ADDR_W'(1) : write_addr_q;
     read_addr_d  = ram_read ? read_addr_q + ADDR_W'(1) : read_addr_q;
-    case ({ram_write, ram_read})
+    case ({
+      ram_write, ram_read
+    })
       2'b10:   ram_count_d = ram_count_q + (ADDR_W + 1)'(1);
       2'b01:   ram_count_d = ram_count_q - (ADDR_W + 1)'(1);
       default: ram_count_d = ram_count_q;
     endcase
-    case ({write, pop_i})
+    case ({
+      write, pop_i
+    })
       2'b10:   fill_d = fill_q + FILL_W'(1);
       2'b01:   fill_d = fill_q - FILL_W'(1);
       default: fill_d = fill_q;

@@ -2,23 +2,23 @@
 module kpf_am_lock_tb
   import kpf_pkg::*;
 (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
-    input  logic                   enable_i,
-    input  logic [M_W-1:0]         m_i,
-    input  logic [BITERR_W-1:0]    marker_err_max_i,
-    input  logic [3:0]             unlock_misses_i,
-    input  logic [WORD_W-1:0]      data_i,
-    input  logic                   valid_i,
-    input  logic                   prbs_i,       // lane fed from the PRBS source
-    input  logic [30:0]            prbs_seed_i,  // first 31 stream bits, loaded while prbs_i is low
-    output kpf_lock_word_t         word_o,
-    output kpf_lane_status_t       status_o,
-    output kpf_lane_event_t        event_o,
-    output logic [31:0]            prbs_words_o,
-    output logic [31:0]            valid_words_o,
-    output logic [31:0]            locked_cycles_o,
-    output logic [31:0]            events_o
+    input logic clk_i,
+    input logic rst_ni,
+    input logic enable_i,
+    input logic [M_W-1:0] m_i,
+    input logic [BITERR_W-1:0] marker_err_max_i,
+    input logic [3:0] unlock_misses_i,
+    input logic [WORD_W-1:0] data_i,
+    input logic valid_i,
+    input logic prbs_i,  // lane fed from the PRBS source
+    input logic [30:0] prbs_seed_i,  // first 31 stream bits, loaded while prbs_i is low
+    output kpf_lock_word_t word_o,
+    output kpf_lane_status_t status_o,
+    output kpf_lane_event_t event_o,
+    output logic [31:0] prbs_words_o,
+    output logic [31:0] valid_words_o,
+    output logic [31:0] locked_cycles_o,
+    output logic [31:0] events_o
 );
 
   // PRBS31 SOURCE
@@ -59,7 +59,7 @@ module kpf_am_lock_tb
   logic [WORD_W-1:0] lane_data;
   logic lane_valid;
 
-  assign lane_data = prbs_i ? prbs_data : data_i;
+  assign lane_data  = prbs_i ? prbs_data : data_i;
   assign lane_valid = prbs_i | valid_i;
 
   kpf_am_lock u_am_lock (

@@ -2,20 +2,20 @@
 module kpf_deinterleave_tb
   import kpf_pkg::*;
 (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
     input  logic [NUM_SLICES*$bits(kpf_slice_cfg_t)-1:0] slice_cfg_i,
-    input  logic [                      NUM_LANES-1:0] word_valid_i,
-    input  logic [                      NUM_LANES-1:0] word_present_i,
-    input  logic [            NUM_LANES*SYM_POS_W-1:0] word_pos_i,
-    input  logic [                      NUM_LANES-1:0] word_uncorr_i,
-    input  logic [               NUM_LANES*WORD_W-1:0] word_data_i,
-    input  logic [                     NUM_SLICES-1:0] teardown_i,
-    output logic [                     NUM_SLICES-1:0] blk_valid_o,
-    output logic [                     NUM_SLICES-1:0] blk_sof_o,
-    output logic [                     NUM_SLICES-1:0] blk_err_o,
-    output logic [                NUM_SLICES*BLK_W-1:0] blk_data_o,
-    output logic [                     NUM_SLICES-1:0] teardown_o
+    input  logic [                        NUM_LANES-1:0] word_valid_i,
+    input  logic [                        NUM_LANES-1:0] word_present_i,
+    input  logic [              NUM_LANES*SYM_POS_W-1:0] word_pos_i,
+    input  logic [                        NUM_LANES-1:0] word_uncorr_i,
+    input  logic [                 NUM_LANES*WORD_W-1:0] word_data_i,
+    input  logic [                       NUM_SLICES-1:0] teardown_i,
+    output logic [                       NUM_SLICES-1:0] blk_valid_o,
+    output logic [                       NUM_SLICES-1:0] blk_sof_o,
+    output logic [                       NUM_SLICES-1:0] blk_err_o,
+    output logic [                 NUM_SLICES*BLK_W-1:0] blk_data_o,
+    output logic [                       NUM_SLICES-1:0] teardown_o
 );
 
   // RESET
