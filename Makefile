@@ -41,7 +41,7 @@ endef
 RTL_SOURCES := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f)
 VERILATOR_BUILD := $(BUILD)/test-verilator$(if $(LINE_COVERAGE),-coverage)
 
-.PHONY: all lint elab test test-model test-verilator coverage coverage-check formal synth mutants clean FORCE
+.PHONY: all lint format-check elab test test-model test-verilator coverage coverage-check formal synth mutants clean FORCE
 .DELETE_ON_ERROR:
 
 all: lint test elab
@@ -53,9 +53,21 @@ $(call slang_lint,$(1),$(basename $(notdir $(1))),$(INCLUDE_DIRS),$(SLANG_WAIVER
 
 endef
 
-lint:
+# Every SystemVerilog file must match the formatter's output
+FORMAT_SOURCES := $(sort $(wildcard rtl/*.sv rtl/*.svh formal/*.sv dv/unit/*/*.sv))
+
+lint: format-check
 	$(call check_waivers,$(VERILATOR_WAIVERS) $(SLANG_WAIVERS))
 	$(foreach list,$(SHIPPED_LISTS),$(call lint_one,$(list)))
+
+format-check:
+	@mkdir -p $(BUILD)/format
+	@status=0; for file in $(FORMAT_SOURCES); do \
+		verible-verilog-format "$$file" > $(BUILD)/format/formatted.sv || exit 1; \
+		diff -u "$$file" $(BUILD)/format/formatted.sv || status=1; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "error: files differ from verible-verilog-format output"; fi; \
+	exit $$status
 
 # ELABORATION
 elab:
