@@ -49,6 +49,9 @@ foreach folder [concat $includes [setting SYNTH_INCLUDES]] {
 foreach define [setting_or_empty SYNTH_DEFINES] {
   lappend read_options -define $define
 }
+foreach parameter [setting_or_empty SYNTH_PARAMETERS] {
+  lappend read_options -parameter $parameter
+}
 read_rtl -top $top {*}$read_options {*}$files
 set_reset_inputs [setting SYNTH_RESETS]
 set_design_rules -same_polarity
@@ -56,7 +59,18 @@ set_design_rules -same_polarity
 # CONSTRAINTS
 read_sdc [setting SYNTH_SDC]
 
-synthesize -effort [setting SYNTH_EFFORT]
+# REFERENCE AND STAGES
+# The reference of the RTL and the inner stages of synthesis are written for
+# the equivalence check of a layout, when SYNTH_STAGES names their folder.
+set synthesize_options {}
+set stages [setting_or_empty SYNTH_STAGES]
+if {$stages ne ""} {
+  file mkdir $stages
+  write_reference -findings $out/reference.found $out/reference.v
+  lappend synthesize_options -stages $stages
+}
+
+synthesize -effort [setting SYNTH_EFFORT] {*}$synthesize_options
 
 # REPORTS
 write_netlist $out/$top.v

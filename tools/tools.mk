@@ -105,10 +105,12 @@ endef
 
 # SYNTHESIS
 # synthesize: file list, top, constraints, output folder, include folders, reset inputs, defines,
-# units as name=cell pattern
+# units as name=cell pattern, top parameters as name=value, folder of the stages for an equivalence
+# check (the reference is then written to the output folder as reference.v)
 define synthesize
 mkdir -p $(4)
 SYNTH_TOP=$(2) SYNTH_FILE_LIST=$(1) SYNTH_INCLUDES='$(5)' SYNTH_DEFINES='$(7)' SYNTH_SDC=$(3) SYNTH_OUT=$(4) \
+SYNTH_PARAMETERS='$(9)' SYNTH_STAGES='$(10)' \
 SYNTH_LIBS='$(ASAP7_LIBS)' SYNTH_MACRO_LIBS='$(MACRO_LIBS)' SYNTH_LEFS='$(ASAP7_LEFS) $(MACRO_LEFS)' \
 SYNTH_DONT_USE='$(ASAP7_DONT_USE)' SYNTH_MACROS='$(MACROS)' SYNTH_RESETS='$(6)' \
 SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_EFFORT=$(SYNTH_EFFORT) SYNTH_PATHS=$(SYNTH_PATHS) \
@@ -117,3 +119,4 @@ SYNTH_UNITS='$(8)' SYNTH_UNIT_PATHS=$(SYNTH_UNIT_PATHS) \
 grep -E '^(Note: \[FLOW-04[0-2]\]|Warning|ERROR)' $(4)/synth.log || true
 if grep -q 'SDC-002' $(4)/synth.log; then echo "error: a constraint was not applied"; exit 1; fi
 endef
+include tools/pnr.mk
