@@ -16,6 +16,10 @@ set_output_delay -clock clk_i -max 660 [all_outputs]
 set_output_delay -clock clk_i -min -15 [all_outputs]
 
 # EXCEPTIONS
-# Each reset input passes its own synchronizer, so paths from the reset ports
-# are asynchronous and need not meet the clock.
-set_false_path -from [get_ports {rst_ni preset_ni}]
+# At the top each reset input passes its own synchronizer, so paths from the
+# reset ports are asynchronous and need not meet the clock. A unit laid out
+# alone has no preset_ni, and its rst_ni comes from a synchronizer flop, so
+# there it is timed like any other input.
+if {[llength [get_ports -quiet preset_ni]] > 0} {
+  set_false_path -from [get_ports {rst_ni preset_ni}]
+}
