@@ -1,4 +1,5 @@
 include tools/tools.mk
+include pnr/units.mk
 
 BUILD := build
 TOP := kpf_rx_framer
@@ -41,7 +42,7 @@ endef
 RTL_SOURCES := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f)
 VERILATOR_BUILD := $(BUILD)/test-verilator$(if $(LINE_COVERAGE),-coverage)
 
-.PHONY: all lint format-check elab test test-model test-verilator coverage coverage-check formal synth mutants clean FORCE
+.PHONY: all lint format-check elab test test-model test-verilator coverage coverage-check formal synth pnr mutants clean FORCE
 .DELETE_ON_ERROR:
 
 all: lint test elab
@@ -141,7 +142,43 @@ synth:
 	$(call synthesize,$(RTL_LIST),$(TOP),$(SDC),$(BUILD)/synth,$(INCLUDE_DIRS),$(RESETS),$(SYNTH_DEFINES),$(SYNTH_UNITS))
 	$(PYTHON) syn/report.py $(BUILD)/synth/summary.json
 
-# MUTANTS
+# LAYOUT
+# Every unit of PNR_UNITS is synthesized alone with its inner stages, laid
+# out, and its routed netlist is proved equal to its RTL. make -k goes on with
+# the other units when one fails, and the summary names what failed. Each step
+# writes its run time in seconds beside its results.
+PNR_BUILD := $(BUILD)/pnr
+PNR_CONFIG := pnr/config.mk
+pnr_flow_results = $(PNR_BUILD)/$(1)/flow/results/asap7/$(1)/base
+pnr_flow_reports = $(PNR_BUILD)/$(1)/flow/reports/asap7/$(1)/base
+start_clock = @mkdir -p $(dir $(1)) && date +%s > $(1).start
+stop_clock = @echo $$(( $$(date +%s) - $$(cat $(1).start) )) > $(1).seconds
+
+pnr:
+	@$(MAKE) --no-print-directory -k $(foreach unit,$(PNR_UNITS),$(PNR_BUILD)/$(unit)/equivalence.seconds) || true
+	$(PYTHON) pnr/report.py --build $(PNR_BUILD) $(PNR_UNITS)
+
+$(PNR_BUILD)/%/synth.seconds: $(RTL_SOURCES) $(SDC) pnr/units.mk
+	@rm -rf $(PNR_BUILD)/$*
+	$(call start_clock,$(PNR_BUILD)/$*/synth)
+	@echo '$(or $(PNR_PARAMETERS_$*),full)' > $(PNR_BUILD)/$*/size
+	$(call synthesize,$(RTL_LIST),$(call pnr_top,$*),$(SDC),$(PNR_BUILD)/$*/synth,$(INCLUDE_DIRS),rst_ni,$(SYNTH_DEFINES),,$(PNR_PARAMETERS_$*),$(PNR_BUILD)/$*/synth/stages)
+	$(call stop_clock,$(PNR_BUILD)/$*/synth)
+
+$(PNR_BUILD)/%/layout.seconds: $(PNR_BUILD)/%/synth.seconds $(PNR_CONFIG) pnr/signoff.tcl
+	@rm -rf $(PNR_BUILD)/$*/flow
+	$(call start_clock,$(PNR_BUILD)/$*/layout)
+	$(call layout,$(PNR_CONFIG),$*,$(call pnr_top,$*),$(PNR_BUILD)/$*/synth/$(call pnr_top,$*).v,$(SDC),$(PNR_BUILD)/$*/flow)
+	$(call stop_clock,$(PNR_BUILD)/$*/layout)
+
+$(PNR_BUILD)/%/equivalence.seconds: $(PNR_BUILD)/%/layout.seconds
+	$(call start_clock,$(PNR_BUILD)/$*/equivalence)
+	$(call equivalence,$(PNR_BUILD)/$*/synth,$(call pnr_flow_results,$*)/6_final.v,$(call pnr_top,$*),$(PNR_BUILD)/$*/equivalence)
+	$(call stop_clock,$(PNR_BUILD)/$*/equivalence)
+
+.PRECIOUS: $(PNR_BUILD)/%/synth.seconds $(PNR_BUILD)/%/layout.seconds
+
+# MUTANTS# MUTANTS
 # The deliberate test bugs of mutants/table.csv, each run on its own copy of
 # the RTL.
 MUTANT_JOBS ?= 3

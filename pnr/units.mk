@@ -1,0 +1,14 @@
+# UNITS
+# Each unit is synthesized as its own top and laid out alone. A unit that is
+# over 40,000 cells at full size runs at the reduced size set by its
+# parameters, with its RTL otherwise unchanged.
+PNR_ALL_UNITS := am_lock lane_deskew lane_xbar dec_port deinterleave oh_extract inst_align csr \
+	cfg_sync reset_sync
+PNR_UNITS ?= $(PNR_ALL_UNITS)
+
+pnr_top = kpf_$(1)
+
+# Top parameters as name=value
+PNR_PARAMETERS_lane_deskew := LANES=8 FIFO_DEPTH=128 LAG_MAX=128
+PNR_PARAMETERS_lane_xbar := LANES=16
+PNR_PARAMETERS_inst_align := SLICES=2 FIFO_DEPTH=128 LAG_MAX=128
