@@ -165,7 +165,7 @@ $(PNR_BUILD)/%/synth.seconds: $(RTL_SOURCES) $(SDC) pnr/units.mk
 	$(call synthesize,$(RTL_LIST),$(call pnr_top,$*),$(SDC),$(PNR_BUILD)/$*/synth,$(INCLUDE_DIRS),rst_ni,$(SYNTH_DEFINES),,$(PNR_PARAMETERS_$*),$(PNR_BUILD)/$*/synth/stages)
 	$(call stop_clock,$(PNR_BUILD)/$*/synth)
 
-$(PNR_BUILD)/%/layout.seconds: $(PNR_BUILD)/%/synth.seconds $(PNR_CONFIG) pnr/signoff.tcl
+$(PNR_BUILD)/%/layout.seconds: $(PNR_BUILD)/%/synth.seconds $(PNR_CONFIG) $(wildcard pnr/*.tcl)
 	@rm -rf $(PNR_BUILD)/$*/flow
 	$(call start_clock,$(PNR_BUILD)/$*/layout)
 	$(call layout,$(PNR_CONFIG),$*,$(call pnr_top,$*),$(PNR_BUILD)/$*/synth/$(call pnr_top,$*).v,$(SDC),$(PNR_BUILD)/$*/flow)

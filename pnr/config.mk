@@ -22,19 +22,26 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # FLOORPLAN
-# Most units are sized by utilization. The lane deskew gets more room,
-# because the router did not close the M4 pin edges of its RAM macros at 45%.
-# The synchronizer has three flops, too few for the power grid of the
-# platform, so it gets a fixed die.
-UTILIZATION_lane_deskew = 30
-ifeq ($(PNR_UNIT),reset_sync)
-export DIE_AREA = 0 0 20 20
-export CORE_AREA = 2 2 18 18
+# Most units are sized by utilization. A unit with several RAM macros gets a
+# square die tall enough for two columns of them (four rows of 35.6 um in the
+# lane deskew, five in the instance alignment). The synchronizer has three
+# flops, too few for the power grid of the platform, so it also gets a fixed
+# die.
+DIE_SIZE_lane_deskew = 150
+DIE_SIZE_inst_align = 185
+DIE_SIZE_reset_sync = 20
+DIE_SIZE := $(DIE_SIZE_$(PNR_UNIT))
+ifneq ($(DIE_SIZE),)
+export DIE_AREA = 0 0 $(DIE_SIZE) $(DIE_SIZE)
+export CORE_AREA = 2 2 $(shell echo $$(($(DIE_SIZE) - 2))) $(shell echo $$(($(DIE_SIZE) - 2)))
 else
 export CORE_UTILIZATION = $(or $(UTILIZATION_$(PNR_UNIT)),45)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 endif
+
+# RAM MACRO PLACEMENT
+export MACRO_PLACEMENT_TCL = $(abspath $(PNR_HOME)macros.tcl)
 
 # PINS
 # The deinterleave has 2,404 ports and the decoder port 8,498, more than one
@@ -47,6 +54,9 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 UTILIZATION_dec_port = 25
 
 export PLACE_DENSITY = 0.60
+
+# HOOKS
+export POST_CTS_TCL = $(abspath $(PNR_HOME)hold.tcl)
 
 # CHECKS
 # Per-corner slack, cell counts, DRC and unrouted nets after the final report
