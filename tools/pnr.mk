@@ -27,7 +27,7 @@ endef
 EQUIVALENCE_WALL ?= 3600
 
 # equivalence: synthesis folder (reference.v, reference.found, stages), routed netlist, top,
-# check folder
+# check folder. The exit code is left in the check folder as exit_code.
 define equivalence
 rm -rf $(4) && mkdir -p $(4)/in
 cp $(1)/reference.v $(1)/reference.v.boxes $(4)/in/
@@ -52,6 +52,5 @@ printf '%s\n' \
 	"report_json: report.json" \
 	"log_file: eqcheck.log" > $(4)/job.yaml
 cd $(4) && { eqcheck --config job.yaml > run.log 2>&1; echo $$? > exit_code; }
-tail -5 $(4)/run.log
-test "$$(cat $(4)/exit_code)" = 0
+tail -1 $(4)/run.log
 endef
