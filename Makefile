@@ -155,30 +155,36 @@ start_clock = @mkdir -p $(dir $(1)) && date +%s > $(1).start
 stop_clock = @echo $$(( $$(date +%s) - $$(cat $(1).start) )) > $(1).seconds
 
 pnr:
-	@$(MAKE) --no-print-directory -k $(foreach unit,$(PNR_UNITS),$(PNR_BUILD)/$(unit)/equivalence.seconds) || true
+	@$(MAKE) --no-print-directory -k $(foreach unit,$(PNR_UNITS),$(PNR_BUILD)/$(unit)/equivalence.done) || true
 	$(PYTHON) pnr/report.py --build $(PNR_BUILD) $(PNR_UNITS)
 
-$(PNR_BUILD)/%/synth.seconds: $(RTL_SOURCES) $(SDC) pnr/units.mk
+$(PNR_BUILD)/%/synth.done: $(RTL_SOURCES) $(SDC) pnr/units.mk
 	@rm -rf $(PNR_BUILD)/$*
 	$(call start_clock,$(PNR_BUILD)/$*/synth)
 	@echo '$(or $(PNR_PARAMETERS_$*),full)' > $(PNR_BUILD)/$*/size
 	$(call synthesize,$(RTL_LIST),$(call pnr_top,$*),$(SDC),$(PNR_BUILD)/$*/synth,$(INCLUDE_DIRS),rst_ni,$(SYNTH_DEFINES),,$(PNR_PARAMETERS_$*),$(PNR_BUILD)/$*/synth/stages)
 	$(call stop_clock,$(PNR_BUILD)/$*/synth)
+	@touch $@
 
-$(PNR_BUILD)/%/layout.seconds: $(PNR_BUILD)/%/synth.seconds $(PNR_CONFIG) $(wildcard pnr/*.tcl)
-	@rm -rf $(PNR_BUILD)/$*/flow
+$(PNR_BUILD)/%/layout.done: $(PNR_BUILD)/%/synth.done $(PNR_CONFIG) $(wildcard pnr/*.tcl)
+	@rm -rf $(PNR_BUILD)/$*/flow $(PNR_BUILD)/$*/equivalence $(PNR_BUILD)/$*/layout.seconds $(PNR_BUILD)/$*/equivalence.seconds
 	$(call start_clock,$(PNR_BUILD)/$*/layout)
 	$(call layout,$(PNR_CONFIG),$*,$(call pnr_top,$*),$(PNR_BUILD)/$*/synth/$(call pnr_top,$*).v,$(SDC),$(PNR_BUILD)/$*/flow)
 	$(call stop_clock,$(PNR_BUILD)/$*/layout)
+	@touch $@
 
-$(PNR_BUILD)/%/equivalence.seconds: $(PNR_BUILD)/%/layout.seconds
+# Only exit code 0 of the check passes. The time is kept for any outcome.
+$(PNR_BUILD)/%/equivalence.done: $(PNR_BUILD)/%/layout.done
+	@rm -f $(PNR_BUILD)/$*/equivalence.seconds
 	$(call start_clock,$(PNR_BUILD)/$*/equivalence)
 	$(call equivalence,$(PNR_BUILD)/$*/synth,$(call pnr_flow_results,$*)/6_final.v,$(call pnr_top,$*),$(PNR_BUILD)/$*/equivalence)
 	$(call stop_clock,$(PNR_BUILD)/$*/equivalence)
+	@test "$$(cat $(PNR_BUILD)/$*/equivalence/exit_code)" = 0
+	@touch $@
 
-.PRECIOUS: $(PNR_BUILD)/%/synth.seconds $(PNR_BUILD)/%/layout.seconds
+.PRECIOUS: $(PNR_BUILD)/%/synth.done $(PNR_BUILD)/%/layout.done
 
-# MUTANTS# MUTANTS
+# MUTANTS
 # The deliberate test bugs of mutants/table.csv, each run on its own copy of
 # the RTL.
 MUTANT_JOBS ?= 3

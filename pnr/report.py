@@ -9,6 +9,7 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 STEPS = ("synth", "layout", "equivalence")
+STEP_LOGS = {"synth": "synth/synth.log", "layout": "flow/flow.log", "equivalence": "equivalence/run.log"}
 VERDICTS = {
     0: "equivalent",
     1: "not equivalent",
@@ -84,7 +85,7 @@ def unit_result(build, unit):
     folder = build / unit
     flow_reports = folder / "flow" / "reports" / "asap7" / unit / "base"
     flow_logs = folder / "flow" / "logs" / "asap7" / unit / "base"
-    result = {"unit": unit, "size": "", "failures": [], "times": {}}
+    result = {"unit": unit, "size": "", "failures": [], "times": {}, "verdict": ""}
 
     size_file = folder / "size"
     result["size"] = size_file.read_text().strip() if size_file.exists() else "?"
@@ -94,6 +95,18 @@ def unit_result(build, unit):
             result["times"][step] = seconds(folder, step)
         except ReportError:
             result["times"][step] = None
+
+    # A step that did not finish stops the unit, and its log tells why.
+    for step in ("synth", "layout"):
+        if not (folder / f"{step}.done").exists():
+            log = folder / STEP_LOGS[step]
+            errors = []
+            if log.exists():
+                errors = [line.strip() for line in log.read_text(errors="replace").splitlines() if "ERROR" in line]
+            reason = f": {errors[0]}" if errors else ""
+            result["failures"].append(f"{step} did not finish (see {log}){reason}")
+            result["verdict"] = "not run"
+            return result
 
     try:
         figures = read_signoff(flow_reports / "6_signoff.rpt")
@@ -113,22 +126,17 @@ def unit_result(build, unit):
             result["failures"].append(f"{result['final_drc']} DRC violations in the filled layout")
         if figures["unrouted_nets"]:
             result["failures"].append(f"{figures['unrouted_nets']} unrouted nets")
-
     try:
         code = int(read_text(folder / "equivalence" / "exit_code").strip())
-        result["verdict"] = VERDICTS.get(code, f"exit {code}")
-        golden_x = read_text(folder / "equivalence" / "golden_x").strip()
-        if code == 0 and golden_x != "free":
-            result["verdict"] += " (x as don't care)"
-        if code != 0:
-            result["failures"].append(f"equivalence: {result['verdict']}")
     except (ReportError, ValueError):
         result["verdict"] = "not run"
-        result["failures"].append("equivalence was not run")
-
-    for step in STEPS:
-        if result["times"][step] is None:
-            result["failures"].append(f"{step} did not finish")
+        result["failures"].append(f"the equivalence check left no exit code (see {folder / STEP_LOGS['equivalence']})")
+        return result
+    result["verdict"] = VERDICTS.get(code, f"exit {code}")
+    if code != 0:
+        result["failures"].append(f"equivalence: {result['verdict']} (see {folder / STEP_LOGS['equivalence']})")
+    elif read_text(folder / "equivalence" / "golden_x").strip() != "free":
+        result["verdict"] += " (x as don't care)"
     return result
 
 

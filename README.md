@@ -46,14 +46,71 @@ of 257-bit blocks with their overhead checked. The line format is our own
 | `sw/` | register header for software |
 | `syn/` | timing constraints and the synthesis report reader |
 | `formal/` | small-size proofs |
+| `pnr/` | layout settings, unit sizes, flow hooks and the layout summary |
 | `tools/` | everything that names the team's tools, see `tools/README.rst` |
 
 ## Running
 
 The test command is `make lint test elab`, which `.ci/run` calls after
 installing the Python packages. Other targets are `make coverage`,
-`make synth`, `make formal` and `make mutants`. tools/README.rst gives the
+`make synth`, `make formal`, `make mutants` and `make pnr`. tools/README.rst gives the
 tool that runs each step and their versions.
+
+## Place and route
+
+`make pnr` is the release check of the layout. It synthesizes every unit as
+its own top, lays it out on ASAP7 with the stock OpenROAD flow scripts and
+proves the routed netlist equal to the unit's RTL. `pnr/config.mk` holds the
+flow settings of every unit, and `syn/kpf_rx_framer.sdc` the constraints
+(2222 ps, minimum and maximum delays on every port). Each unit is timed at
+the slow (WC) and fast (BC) corners. `make pnr PNR_UNITS='am_lock csr'` runs
+a subset. The run ends with one line per unit, and it fails if any unit
+misses any of these checks:
+
+- every net routed and no DRC violation left by the router,
+- no negative setup or hold slack at either corner,
+- the routed netlist proved equal to the RTL, with the RAM macros compared at
+  their pins.
+
+The full design is about 459,000 cells with 193 RAM macros, so it is laid
+out unit by unit. A unit under 40,000 cells at full size is laid out at full
+size, and a larger one at a reduced size set by its parameters, with its RTL
+otherwise unchanged. The cell counts below come from synthesis of each unit
+alone.
+
+| Unit | Cells at full size | Size laid out |
+|---|---|---|
+| kpf_am_lock | 5,229 | full (one lane) |
+| kpf_lane_deskew | 61,859 | LANES=8, FIFO_DEPTH=128, LAG_MAX=128 (8 macros) |
+| kpf_lane_xbar | 63,467 | LANES=16 |
+| kpf_dec_port | 13,821 | full (1 macro) |
+| kpf_deinterleave | 8,056 | full (one slot, SLOT=0) |
+| kpf_oh_extract | 3,072 | full (one slot) |
+| kpf_inst_align | 39,807 with 160 macros | SLICES=2, FIFO_DEPTH=128, LAG_MAX=128 |
+| kpf_csr | 22,391 | full |
+| kpf_cfg_sync | 1,189 | full |
+| kpf_reset_sync | 6 | full |
+
+kpf_inst_align is under 40,000 cells but holds 160 macros, which would need a
+die many times larger than any other unit. It runs with two slots and
+128-block FIFOs (10 macros).
+
+Some settings need a note:
+
+- The RAM macros are placed in two columns at the left and right core edges
+  with their pins facing inward (`pnr/macros.tcl`). Where the macro placer
+  put them inside the die, the router left over a thousand spacing faults at
+  their M4 pins.
+- Hold is repaired by the flow. A unit with thousands of registered inputs
+  (kpf_dec_port) needs more hold buffers than the flow's repair inserts, so
+  `pnr/hold.tcl` repeats the repair after clock tree synthesis without that
+  limit.
+- Pins go on M4 and M6 (horizontal) and M5 and M7 (vertical), one track
+  apart, because kpf_deinterleave (2,404 ports) and kpf_dec_port (8,498)
+  have more ports than one layer each way holds around their dies.
+- At a reduced size, kpf_lane_deskew reads a per-slice array with a slice
+  index that can pass its end. The RTL leaves that read open (x), so its
+  equivalence check takes x as don't care, and the summary says so.
 
 ## Measured results
 
