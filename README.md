@@ -112,6 +112,30 @@ Some settings need a note:
   index that can pass its end. The RTL leaves that read open (x), so its
   equivalence check takes x as don't care, and the summary says so.
 
+The last `make pnr` gave these figures (slack in ps, cells and area without
+fill, decap and tap cells). Every unit that ran has no DRC violation left by
+the router, no unrouted net, and a routed netlist proved equal to its RTL.
+
+| Unit | Cells | Macros | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC |
+|---|---|---|---|---|---|---|---|
+| kpf_am_lock | 5,905 | 0 | 782.0 | 695.6 | 37.7 | 1126.2 | 5.8 |
+| kpf_lane_deskew | 21,647 | 8 | 5101.5 | 760.5 | 42.9 | 1235.9 | 6.9 |
+| kpf_lane_xbar | 33,423 | 0 | 5089.0 | 1098.3 | 33.9 | 1293.7 | 6.2 |
+| kpf_dec_port | 50,114 | 1 | 5505.5 | 799.0 | 42.0 | 1178.5 | 8.4 |
+| kpf_deinterleave | 10,521 | 0 | 1550.1 | 1019.9 | 43.0 | 1277.6 | 7.9 |
+| kpf_oh_extract | 4,784 | 0 | 716.0 | 611.0 | 33.6 | 1218.5 | 5.1 |
+| kpf_inst_align | not run | | | | | | |
+| kpf_csr | 28,672 | 0 | 3863.2 | 35.3 | 56.3 | 457.3 | 17.9 |
+| kpf_cfg_sync | 2,898 | 0 | 341.0 | 1253.4 | 20.0 | 1383.0 | 11.0 |
+| kpf_reset_sync | 11 | 0 | 1.4 | 1309.7 | 16.2 | 1412.9 | 11.3 |
+
+The cell count of kpf_dec_port includes about 27,000 hold buffers on its
+registered decoder inputs. Their minimum input delay of 40 ps is taken from
+the clock edge at the port, while the registers see the latency of the clock
+tree, so each input path is padded by about that latency. kpf_inst_align stops at synthesis, because its
+RTL does not yet have the SLICES, FIFO_DEPTH and LAG_MAX parameters that its
+reduced size sets.
+
 ## Measured results
 
 | Figure | Requirement | Measured | Target that measured it |
@@ -125,6 +149,7 @@ Some settings need a note:
 | Line and branch coverage | 90% each | 99.6% lines, 97.7% branches | `make coverage coverage-check` |
 | Proofs at small sizes | deskew release, lane map permutation, instance FIFO order | all proven, depths in formal/ | `make formal` |
 | Mutants | every one killed or proven equivalent, at most two waived | 29 of 30 killed, M19 proven equivalent, none waived | `make mutants` |
+| Layout at 450 MHz, WC and BC corners | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | 9 of 10 units pass, worst setup +35.3 ps (kpf_csr, WC), worst hold +5.1 ps (kpf_oh_extract, BC), kpf_inst_align not run | `make pnr` |
 
 ## Known issues
 
@@ -142,7 +167,9 @@ Some settings need a note:
   that counts down from 0 reaches 4 in the same four steps). The proof takes
   about 21 minutes, so `make mutants` uses the recorded verdict and
   `python3 mutants/prove.py M19` reruns it outside CI.
-- Layout, equivalence of the routed netlist and a gate-level run from unknown
-  state (`make pnr`) are not built.
+- `make pnr` fails on kpf_inst_align, which stops at synthesis because its
+  RTL does not yet have the SLICES, FIFO_DEPTH and LAG_MAX parameters of its
+  reduced size. The other nine units pass. A gate-level run from unknown
+  state is not built.
 - The ARM state of a group lasts about one cycle, so its cover point is hit
   by APB polling in only some realignments of test_cov_group_states.
