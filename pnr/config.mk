@@ -9,7 +9,8 @@ export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
 export SDC_FILE = $(abspath $(PNR_HOME)../syn/kpf_rx_framer.sdc)
 
 # CORNERS
-# The slow corner leads, and hold is repaired and checked at the fast one.
+# The slow corner sets the libraries of the steps that take one. Setup and
+# hold are repaired and checked at both corners.
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
@@ -33,12 +34,14 @@ DIE_SIZE_reset_sync = 20
 DIE_SIZE := $(DIE_SIZE_$(PNR_UNIT))
 ifneq ($(DIE_SIZE),)
 export DIE_AREA = 0 0 $(DIE_SIZE) $(DIE_SIZE)
-export CORE_AREA = 2 2 $(shell echo $$(($(DIE_SIZE) - 2))) $(shell echo $$(($(DIE_SIZE) - 2)))
+CORE_SIZE := $(shell expr $(DIE_SIZE) - 2)
+export CORE_AREA = 2 2 $(CORE_SIZE) $(CORE_SIZE)
 else
 export CORE_UTILIZATION = $(or $(UTILIZATION_$(PNR_UNIT)),45)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 endif
+export PLACE_DENSITY = 0.60
 
 # RAM MACRO PLACEMENT
 export MACRO_PLACEMENT_TCL = $(abspath $(PNR_HOME)macros.tcl)
@@ -52,8 +55,6 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 UTILIZATION_dec_port = 25
-
-export PLACE_DENSITY = 0.60
 
 # HOOKS
 export POST_CTS_TCL = $(abspath $(PNR_HOME)hold.tcl)

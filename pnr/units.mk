@@ -8,7 +8,8 @@ PNR_UNITS ?= $(PNR_ALL_UNITS)
 
 pnr_top = kpf_$(1)
 
-# Top parameters as name=value
+# Top parameters as name=value. kpf_inst_align is under 40,000 cells at full
+# size but holds 160 RAM macros, so it also runs reduced, with 10.
 PNR_PARAMETERS_lane_deskew := LANES=8 FIFO_DEPTH=128 LAG_MAX=128
 PNR_PARAMETERS_lane_xbar := LANES=16
 PNR_PARAMETERS_inst_align := SLICES=2 FIFO_DEPTH=128 LAG_MAX=128

@@ -64,7 +64,7 @@ proves the routed netlist equal to the unit's RTL. `pnr/config.mk` holds the
 flow settings of every unit, and `syn/kpf_rx_framer.sdc` the constraints
 (2222 ps, minimum and maximum delays on every port). Each unit is timed at
 the slow (WC) and fast (BC) corners. `make pnr PNR_UNITS='am_lock csr'` runs
-a subset. The run ends with one line per unit, and it fails if any unit
+a subset, and tools/README.rst names the tool of each step. The run ends with one line per unit, and it fails if any unit
 misses any of these checks:
 
 - every net routed and no DRC violation left by the router,
