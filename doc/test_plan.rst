@@ -11,7 +11,8 @@ specifications. The model has its own pytest tests in ``dv/tests/unit_model``.
 
 Every module runs on the simulator in ``make test`` and under Verilator in
 ``make coverage``. Line and branch coverage comes from the Verilator run, and
-the cover points below are sampled from the top-level ports in that run.
+the cover points below are sampled in that run, from the top-level ports and
+from the state register of each group.
 
 Features and tests
 ------------------
@@ -186,8 +187,12 @@ Under Verilator the covergroups of SystemVerilog report nothing, so the cover
 points are sampled in Python with cocotb-coverage. ``kpf_env.cover_points``
 samples the top-level ports once per cycle at the falling edge and keeps a
 shadow of the enables, drains and DEC_LATENCY from the APB transfers it sees.
-It only reads, so it can be attached to any top-level test without a change to
-the test:
+The state of group g is taken from the design's own state register,
+``u_inst_align.g_grp[g].u_grp.state_q`` under ``kpf_rx_framer``, at every
+change of its value and when the group's enable is accepted, and only while
+the shadow has the group enabled. A run in which any of the eight registers
+cannot be found fails. The sampler only reads, so it can be attached to any
+top-level test without a change to the test:
 
 - as a component, ``CoverPointMonitor("cover", env)`` in an environment,
 - or by naming ``kpf_env.cover_hook`` ahead of the test module in
@@ -246,8 +251,7 @@ results, as listed below.
      - accepted writes
    * - kpf.groups.state
      - WAIT, ARM, FILL, RUN
-     - GRP_STATUS reads of enabled groups. ARM is short and is seen only by
-       the back-to-back reads of test_cov_group_states.MidGlitches
+     - the state register of each enabled group
    * - kpf.groups.flag
      - all lanes locked, map committed, map error, member error
      - GRP_STATUS reads

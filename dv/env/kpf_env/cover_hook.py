@@ -13,11 +13,11 @@ _run_test = pyuvm.uvm_root.run_test
 
 @functools.wraps(_run_test)
 async def run_test_sampled(self, *args, **kwargs):
-    task = cover_points.start(cocotb.top)
+    tasks = cover_points.start(cocotb.top)
     try:
         await _run_test(self, *args, **kwargs)
     finally:
-        if task is not None:
+        for task in tasks:
             task.cancel()
         cover_points.export()
 

@@ -3,7 +3,7 @@ from pathlib import Path
 
 import cocotb
 import pyuvm
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, ValueChange
 from cocotb_coverage.coverage import CoverPoint, coverage_db
 
 from kpf_model.format import KIND_K, KINDS
@@ -19,6 +19,7 @@ DRAIN_SLACK = 4
 TRAFFIC_WINDOW = 1000            # cycles before a reset in which a block counts as traffic
 EARLY_ACCESS_CYCLES = 4          # setup phase at most this many edges after a reset release
 EXPORT_NAME = "cover_points.yml"
+GROUP_STATE_PATH = "u_inst_align.g_grp[{group}].u_grp.state_q"
 
 REGISTER_NAMES = list(REGISTERS)
 COUNTERS = [name for name, register in REGISTERS.items() if register.access == "RC"]
@@ -228,7 +229,8 @@ class GroupConfig:
 class RegisterShadow:
     """Enables, drains and DEC_LATENCY as the accepted writes left them."""
 
-    def __init__(self):
+    def __init__(self, on_enable=None):
+        self.on_enable = on_enable
         self.enabled = {}
         self.drain_end = [None] * GROUPS
         self.last_config = [None] * GROUPS  # fields a disabled group keeps while it drains
@@ -315,6 +317,8 @@ class RegisterShadow:
         config = GroupConfig(data)
         if config.enable:
             self.enabled[index] = config
+            if self.on_enable is not None:
+                self.on_enable(index)
         elif index in self.enabled:
             self.last_config[index] = self.enabled.pop(index)
             self.drain_end[index] = cycle + DRAIN_CYCLES
@@ -324,9 +328,9 @@ class RegisterShadow:
 class PortSampler:
     """Sample the cover points from the top-level ports, once per cycle at the falling edge."""
 
-    def __init__(self, dut):
+    def __init__(self, dut, shadow=None):
         self.dut = dut
-        self.shadow = RegisterShadow()
+        self.shadow = RegisterShadow() if shadow is None else shadow
         self.port_reported = 0
         self.last_block_cycle = None
         self.last_valid = 0
@@ -502,8 +506,6 @@ class PortSampler:
                 sample_counter_saturated(True)
         elif name == "GRP_STATUS":
             status = GroupStatus.decode(data)
-            if self.shadow.enabled.get(place[1]) is not None:
-                sample_group_state(status.state)
             for flag, seen in (("all lanes locked", status.all_locked), ("map committed", status.map_committed),
                                ("map error", status.map_error), ("member error", status.member_error)):
                 if seen:
@@ -526,6 +528,60 @@ class PortSampler:
             sample_irq_cause("loss of lock")
 
 
+# GROUP STATES
+def child(handle, name, index=None):
+    """A named child, or one element of a generate array, which simulators name in two ways."""
+    if index is None:
+        return getattr(handle, name)
+    try:
+        return getattr(handle, name)[index]
+    except (AttributeError, IndexError, KeyError, TypeError):
+        return handle._id(f"{name}[{index}]", extended=False)
+
+
+def group_state_handles(dut):
+    """The state register of every group's instance aligner, or an error naming the first one not found."""
+    handles = []
+    for group in range(GROUPS):
+        path = GROUP_STATE_PATH.format(group=group)
+        try:
+            aligner = child(dut, "u_inst_align")
+            handles.append(child(child(child(aligner, "g_grp", group), "u_grp"), "state_q"))
+        except (AttributeError, IndexError, KeyError, TypeError) as error:
+            raise LookupError(f"group state register {path} not found under {dut._name}: {error}") from None
+    return handles
+
+
+class GroupStateSampler:
+    """Sample the state of every enabled group from the design's own state register.
+
+    ARM lasts about a cycle, which register reads can miss, so each register
+    is watched for value changes. A group's state is also sampled when its
+    enable is accepted, because WAIT is entered before that with no change.
+    """
+
+    def __init__(self, dut, shadow):
+        self.shadow = shadow
+        self.handles = group_state_handles(dut)
+        shadow.on_enable = self.sample
+
+    def sample(self, group):
+        if group not in self.shadow.enabled:
+            return
+        value = self.handles[group].value
+        if value.is_resolvable:
+            sample_group_state(GROUP_STATES[int(value)])
+
+    async def watch(self, group):
+        handle = self.handles[group]
+        while True:
+            await ValueChange(handle)
+            self.sample(group)
+
+    def start(self):
+        return [cocotb.start_soon(self.watch(group)) for group in range(GROUPS)]
+
+
 # EXPORT
 def export_path():
     """The cover point file goes beside the results file of the run."""
@@ -543,8 +599,10 @@ class CoverPointMonitor(pyuvm.uvm_component):
 
     def build_phase(self):
         self.sampler = PortSampler(cocotb.top)
+        self.states = GroupStateSampler(cocotb.top, self.sampler.shadow)
 
     async def run_phase(self):
+        self.states.start()
         await self.sampler.run()
 
     def report_phase(self):
@@ -556,8 +614,14 @@ def has_ports(dut):
 
 
 def start(dut=None):
-    """Start sampling in the running test and return the task, or None on a top without these ports."""
+    """Start sampling in the running test and return its tasks, or none on a top without these ports.
+
+    A top with the ports but without the group state registers raises, so
+    that the run fails instead of leaving the state bins unsampled.
+    """
     dut = cocotb.top if dut is None else dut
     if not has_ports(dut):
-        return None
-    return cocotb.start_soon(PortSampler(dut).run())
+        return []
+    sampler = PortSampler(dut)
+    states = GroupStateSampler(dut, sampler.shadow)
+    return states.start() + [cocotb.start_soon(sampler.run())]

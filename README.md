@@ -171,5 +171,3 @@ reduced size sets.
   RTL does not yet have the SLICES, FIFO_DEPTH and LAG_MAX parameters of its
   reduced size. The other nine units pass. A gate-level run from unknown
   state is not built.
-- The ARM state of a group lasts about one cycle, so its cover point is hit
-  by APB polling in only some realignments of test_cov_group_states.
