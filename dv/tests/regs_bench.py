@@ -7,7 +7,7 @@ from cocotb.simtime import get_sim_time
 from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
 from kpf_env.env import DRAIN_CYCLES
-from kpf_env.multi_bench import MultiGroupTest
+from kpf_env.base_test import KpfBaseTest
 from kpf_env.regs import REGISTERS, address_of
 from kpf_env.signals import CLOCK_PERIOD_PS, read_packed, timebase
 
@@ -188,7 +188,7 @@ class OutputRecorder:
 
 
 # BENCH
-class RegisterBench(MultiGroupTest):
+class RegisterBench(KpfBaseTest):
     """Multi-group bench with random-phase resets, a cycle-level APB check and register helpers."""
 
     frames_compared = 4
@@ -326,7 +326,7 @@ class RegisterBench(MultiGroupTest):
         return await self.env.wait_drained(limit=limit)
 
     def group_ports(self, run):
-        return list(run.scenario.ports)
+        return list(run.ports)
 
     # DATA PATH RESET UNDER TRAFFIC
     async def data_reset(self, runs, low_cycles, frames=None, during=None):

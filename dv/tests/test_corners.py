@@ -2,14 +2,13 @@ import random
 
 import pyuvm
 
-from kpf_env.inst_scenario import InstScenario, frames_for, make_part
-from kpf_env.inst_test import InstTest
+from kpf_env.base_test import KpfBaseTest
 from kpf_env.regs import GroupStatus
-from kpf_env.scenario import GroupSetup
+from kpf_env.scenario import GroupSetup, aligned_group, frames_for
 from kpf_env.scoreboard import LATENCY_MAX
 
 
-class CornerTest(InstTest):
+class CornerTest(KpfBaseTest):
     setup = GroupSetup()
     offset = 0
     compare_frames = 6
@@ -17,17 +16,20 @@ class CornerTest(InstTest):
 
     def make_scenario(self):
         self.rng = random.Random(self.seed)
-        part = make_part(self.setup, self.rng, 1, offset=self.offset)
+        part = aligned_group(self.setup, self.rng, 1, offset=self.offset)
         self.plan_line(part)
         part.extend_to(frames_for([part], self.compare_frames, extra_cycles=self.extra_cycles))
-        return InstScenario([part], self.seed, dec_latency=self.dec_latency, decoder_gaps=self.decoder_gaps)
+        return self.scenario_of([part])
 
     def plan_line(self, part):
         pass
 
+    async def body(self):
+        await self.compare_groups()
+
     @property
     def part(self):
-        return self.scenario.parts[0]
+        return self.scenario.groups[0]
 
     @property
     def watch(self):
@@ -43,7 +45,7 @@ class MarkerPositions(CornerTest):
 
     async def body(self):
         await super().body()
-        tap = self.scenario.tap
+        tap = self.scenario.decoder
         run = self.watch.runs[0] if self.watch.runs else None
         for lane in self.part.logical_lanes:
             seen = sorted({position for cycle, seen_lane, _, position, _ in tap.markers
@@ -112,7 +114,7 @@ class OhUncorrectable(CornerTest):
         scenario = self.make_scenario()
         await self.start(scenario)
         part = self.part
-        tap = scenario.tap
+        tap = scenario.decoder
         fill_member, run_member = 0, 1
 
         # FILL: the target is five above the latest MFAS of the first slot when ARM is taken
@@ -144,7 +146,7 @@ class OhUncorrectable(CornerTest):
         if not await self.wait_frames(self.watch, run_frame - run.start_frame + 3):
             return
 
-        errored = set(scenario.predictor.errored_blocks(part.tx))
+        errored = set(part.predictor.errored_blocks())
         bpf = part.blocks_per_frame
         first_oh = (part.members[fill_member], run.start_frame * bpf)
         later_oh = (part.members[run_member], run_frame * bpf)
@@ -202,7 +204,7 @@ class PhyLost(CornerTest):
         self.check(last_cycle <= stall + LATENCY_MAX + self.dec_latency,
                    f"blocks left until cycle {last_cycle}, the stall started in cycle {stall}")
         lost = set(part.phy_physical_lanes(self.lost_phy))
-        for physical in part.physical_lanes():
+        for physical in part.physical_lanes:
             loss = await self.read_counter("LANE_LOSS_CNT", physical)
             self.check(loss == (physical in lost), f"LANE_LOSS_CNT[{physical}] reads {loss}")
         status2 = await self.read_counter("IRQ_STATUS2")
@@ -248,13 +250,13 @@ class LargestM(CornerTest):
 
     def make_scenario(self):
         self.rng = random.Random(self.seed)
-        part = make_part(self.setup, self.rng, self.frames, offset=0)
-        return InstScenario([part], self.seed, dec_latency=self.dec_latency, decoder_gaps=self.decoder_gaps)
+        part = aligned_group(self.setup, self.rng, self.frames, offset=0)
+        return self.scenario_of([part])
 
     async def body(self):
         scenario = self.make_scenario()
         await self.start(scenario)
-        part = scenario.parts[0]
+        part = scenario.groups[0]
         watch = self.watches[0]
         if not await self.wait_blocks(watch, part.blocks_per_frame + 1, int(15 * part.period_cycles)):
             return

@@ -4,10 +4,8 @@ import pyuvm
 from cocotb.triggers import ClockCycles, FallingEdge
 
 from kpf_model.format import PAD_FIELD, period_bits
-from kpf_env.inst_scenario import InstScenario, make_part
-from kpf_env.inst_test import InstTest
-from kpf_env.multi_bench import MultiGroupTest
-from kpf_env.scenario import GroupSetup, period_cycles
+from kpf_env.base_test import KpfBaseTest
+from kpf_env.scenario import GroupSetup, aligned_group, period_cycles
 from regs_bench import find_signals
 
 SATURATED = 0xFFFF_FFFF
@@ -29,7 +27,7 @@ async def expect_saturated(test, name, index):
 
 
 @pyuvm.test()
-class DecoderAndBitErrorSaturation(InstTest):
+class DecoderAndBitErrorSaturation(KpfBaseTest):
     """GRP_DEC_ERR_CNT and LANE_BITERR_CNT placed near the top hold at 32'hFFFF_FFFF.
 
     One lane carries three PAD bit errors in every marker, which are hits,
@@ -44,18 +42,18 @@ class DecoderAndBitErrorSaturation(InstTest):
 
     def make_scenario(self):
         self.rng = random.Random(self.seed)
-        part = make_part(self.setup, self.rng, self.frames, offset=self.rng.randrange(60))
+        part = aligned_group(self.setup, self.rng, self.frames, offset=self.rng.randrange(60))
         self.errored = part.plans[0]
         bits = period_bits(part.cfg.m)
         pad = range(PAD_FIELD[0], PAD_FIELD[0] + PAD_FIELD[1])
         for frame in range(2, self.frames):
             self.errored.bit_errors.extend(frame * bits + bit for bit in self.rng.sample(pad, 3))
-        return InstScenario([part], self.seed, dec_latency=self.dec_latency, decoder_gaps=self.decoder_gaps)
+        return self.scenario_of([part])
 
     async def body(self):
         env = self.env
         scenario = self.make_scenario()
-        part = scenario.parts[0]
+        part = scenario.groups[0]
         group = part.setup.index
         dec_err = counter_handle(self, "u_dec_err", "g_group_counter", group)
         biterr = counter_handle(self, "u_biterr", "g_lane_counter", self.errored.physical)
@@ -75,7 +73,7 @@ class DecoderAndBitErrorSaturation(InstTest):
                 for step in self.dropped:
                     model.drop_payload_word(lane, word + step)
 
-            scenario.tap.at_marker(lane, drop)
+            scenario.decoder.at_marker(lane, drop)
         if not await self.wait_frames(watch, 6):
             return
         dropped = int(model.dec_error_count(part.logical_lanes))
@@ -91,7 +89,7 @@ class DecoderAndBitErrorSaturation(InstTest):
 
 
 @pyuvm.test()
-class SkewAlarmSaturation(MultiGroupTest):
+class SkewAlarmSaturation(KpfBaseTest):
     """GRP_SKEW_CNT placed near the top holds at 32'hFFFF_FFFF while a lane lag of 129 keeps raising alarms."""
 
     seed = 7602

@@ -4,16 +4,15 @@ import numpy as np
 import pyuvm
 
 from kpf_model.tx import BLOCK_BYTES
-from kpf_env.inst_scenario import InstScenario, make_part
-from kpf_env.inst_test import InstTest
+from kpf_env.base_test import KpfBaseTest
 from kpf_env.regs import GroupStatus, address_of
-from kpf_env.scenario import GroupSetup
+from kpf_env.scenario import GroupSetup, aligned_group
 
 MEMBER_ERROR = 24
 
 
 @pyuvm.test()
-class MidGlitches(InstTest):
+class MidGlitches(KpfBaseTest):
     """Single OH blocks with another MID stop a running group, which aligns again, under back-to-back polls.
 
     Each CRC-good OH block with MID 1 on a one-member group flushes the group
@@ -29,20 +28,20 @@ class MidGlitches(InstTest):
 
     def make_scenario(self):
         self.rng = random.Random(self.seed)
-        part = make_part(self.setup, self.rng, self.frames, offset=self.rng.randrange(60))
+        part = aligned_group(self.setup, self.rng, self.frames, offset=self.rng.randrange(60))
         tx = part.tx
         instance = tx.instance_of(0)
         for frame in self.glitches:
             tx.overrides[(0, frame)] = {"mid": 1}
             block = tx.oh(instance, frame)
             tx.payload[instance][frame][0] = np.frombuffer(block.to_bytes(BLOCK_BYTES, "little"), dtype=np.uint8)
-        return InstScenario([part], self.seed, dec_latency=self.dec_latency, decoder_gaps=self.decoder_gaps)
+        return self.scenario_of([part])
 
     async def body(self):
         env = self.env
         scenario = self.make_scenario()
         await self.start(scenario)
-        part = scenario.parts[0]
+        part = scenario.groups[0]
         watch = self.watches[0]
         group = part.setup.index
         per_frame = part.blocks_per_frame

@@ -3,14 +3,13 @@ import random
 import pyuvm
 
 from kpf_model import format as fmt
-from kpf_env.inst_scenario import InstScenario, make_part
-from kpf_env.inst_test import InstTest
+from kpf_env.base_test import KpfBaseTest
 from kpf_env.regs import GroupStatus, LaneStatus, address_of
-from kpf_env.scenario import GroupSetup
+from kpf_env.scenario import GroupSetup, aligned_group
 
 
 @pyuvm.test()
-class ThirdMarkerBad(InstTest):
+class ThirdMarkerBad(KpfBaseTest):
     """One lane has a SYNC bit error in every third marker, so two good markers never follow a candidate.
 
     The lane goes back to the hunt from the first or the second confirmation
@@ -24,20 +23,20 @@ class ThirdMarkerBad(InstTest):
 
     def make_scenario(self):
         self.rng = random.Random(self.seed)
-        part = make_part(self.setup, self.rng, self.frames, offset=self.rng.randrange(60))
+        part = aligned_group(self.setup, self.rng, self.frames, offset=self.rng.randrange(60))
         self.bad = self.rng.choice(part.plans)
         period = fmt.period_bits(part.cfg.m)
         for frame in range(2, self.frames, 3):
             self.bad.bit_errors.append(frame * period + self.rng.randrange(64))
         self.logger.info(f"lane {self.bad.lane} on physical lane {self.bad.physical} has a bad SYNC "
                          f"in every third marker")
-        return InstScenario([part], self.seed, dec_latency=self.dec_latency, decoder_gaps=self.decoder_gaps)
+        return self.scenario_of([part])
 
     async def body(self):
         env = self.env
         scenario = self.make_scenario()
         await self.start(scenario, require_output=False)
-        part = scenario.parts[0]
+        part = scenario.groups[0]
         group = part.setup.index
 
         locked_seen = []

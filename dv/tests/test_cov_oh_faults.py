@@ -5,9 +5,8 @@ import pyuvm
 
 from kpf_model.predict import SlotModel
 from kpf_model.tx import BLOCK_BYTES
-from kpf_env.inst_scenario import InstScenario, make_part
-from kpf_env.inst_test import InstTest
-from kpf_env.scenario import GroupSetup
+from kpf_env.base_test import KpfBaseTest
+from kpf_env.scenario import GroupSetup, aligned_group
 
 LOF = 16
 
@@ -23,7 +22,7 @@ def overrides(tx, member, frames, fields):
 
 
 @pyuvm.test()
-class OhFieldFaults(InstTest):
+class OhFieldFaults(KpfBaseTest):
     """Bad FAW, CRC and MFAS in the OH blocks of a running group, below and at the limits of the state machines.
 
     Four bad FAWs, two CRC errors and four wrong MFAS values leave the slot
@@ -44,7 +43,7 @@ class OhFieldFaults(InstTest):
 
     def make_scenario(self):
         self.rng = random.Random(self.seed)
-        part = make_part(self.setup, self.rng, self.frames, offset=self.rng.randrange(60))
+        part = aligned_group(self.setup, self.rng, self.frames, offset=self.rng.randrange(60))
         tx = part.tx
         member = 0
 
@@ -58,7 +57,7 @@ class OhFieldFaults(InstTest):
         overrides(tx, member, [self.restart], {"faw": self.bad_faw})
         overrides(tx, member, self.out_of_multiframe, wrong_mfas)
         self.slot_states(part)
-        return InstScenario([part], self.seed, dec_latency=self.dec_latency, decoder_gaps=self.decoder_gaps)
+        return self.scenario_of([part])
 
     def slot_states(self, part):
         """Frames in which the model's slot leaves IF or IM, and its CRC errors."""
@@ -80,7 +79,7 @@ class OhFieldFaults(InstTest):
         env = self.env
         scenario = self.make_scenario()
         await self.start(scenario)
-        part = scenario.parts[0]
+        part = scenario.groups[0]
         watch = self.watches[0]
         port = part.ports[0]
         per_frame = part.blocks_per_frame

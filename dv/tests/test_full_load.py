@@ -2,12 +2,11 @@ import random
 
 import pyuvm
 
-from kpf_env.inst_scenario import InstScenario, frames_for, make_part
-from kpf_env.inst_test import InstTest
-from kpf_env.scenario import GroupSetup
+from kpf_env.base_test import KpfBaseTest
+from kpf_env.scenario import GroupSetup, aligned_group, frames_for
 
 
-class FullLoad(InstTest):
+class FullLoad(KpfBaseTest):
     """Every lane of the line valid in every cycle, with no skew, and the latency checked."""
 
     setups = ()
@@ -17,14 +16,14 @@ class FullLoad(InstTest):
 
     def make_scenario(self):
         rng = random.Random(self.seed)
-        parts = [make_part(setup, rng, 1, offset=self.offset) for setup in self.setups]
+        parts = [aligned_group(setup, rng, 1, offset=self.offset) for setup in self.setups]
         frames = frames_for(parts, self.compare_frames)
         for part in parts:
             part.extend_to(frames)
-        return InstScenario(parts, self.seed, dec_latency=self.dec_latency, decoder_gaps=self.decoder_gaps)
+        return self.scenario_of(parts)
 
     async def body(self):
-        await super().body()
+        await self.compare_groups()
         for watch in self.watches:
             self.check(watch.errored_blocks == 0, f"{watch.name}: {watch.errored_blocks} blocks left with err")
 

@@ -1,11 +1,11 @@
 import pyuvm
 
-from kpf_env.multi_bench import MultiGroupTest
+from kpf_env.base_test import KpfBaseTest
 from kpf_env.scenario import GroupSetup
 
 
 @pyuvm.test()
-class EightGroups100G(MultiGroupTest):
+class EightGroups100G(KpfBaseTest):
     """Eight 1 x 100G groups on every slice at once, each with its own GID and M."""
 
     seed = 5201

@@ -2,21 +2,20 @@ import random
 
 import pyuvm
 
-from kpf_env.inst_scenario import InstScenario, frames_for, make_part, place_instance_lag, place_phy_skew
-from kpf_env.inst_test import InstTest
+from kpf_env.base_test import KpfBaseTest
 from kpf_env.regs import GroupStatus
-from kpf_env.scenario import GroupSetup
+from kpf_env.scenario import GroupSetup, aligned_group, frames_for, place_instance_lag, place_phy_skew
 
 LAG_FRAMES = range(2, 30)
 
 
-class SkewTest(InstTest):
+class SkewTest(KpfBaseTest):
     setup = GroupSetup(index=0, kind=0, nphy=2, base=0, m=4, gid=0x2B)
     compare_frames = 5
 
     def make_scenario(self):
         self.rng = random.Random(self.seed)
-        part = make_part(self.setup, self.rng, 1, offset=self.rng.randrange(60))
+        part = aligned_group(self.setup, self.rng, 1, offset=self.rng.randrange(60))
         self.place(part)
         lags = part.instance_lags(LAG_FRAMES)
         self.logger.info(f"instance lag {min(lags)}..{max(lags)} blocks over frames "
@@ -26,7 +25,7 @@ class SkewTest(InstTest):
         frames = frames_for(parts, self.compare_frames)
         for other in parts:
             other.extend_to(frames)
-        return InstScenario(parts, self.seed, dec_latency=self.dec_latency, decoder_gaps=self.decoder_gaps)
+        return self.scenario_of(parts)
 
     def place(self, part):
         raise NotImplementedError
@@ -55,7 +54,7 @@ class InstanceLagPasses(SkewTest):
     async def body(self):
         await self.start(self.make_scenario())
         watch = self.watches[0]
-        part = self.scenario.parts[0]
+        part = self.scenario.groups[0]
         if not await self.wait_frames(watch, self.compare_frames):
             return
         self.check(self.instance_lag == self.lag, f"instance lag {self.instance_lag}, {self.lag} intended")
@@ -100,7 +99,7 @@ class InstanceLag513(SkewTest):
 
     def other_parts(self):
         setup = GroupSetup(index=5, kind=1, nphy=1, base=4, m=4, gid=0x3A)
-        return [make_part(setup, self.rng, 1, offset=None)]
+        return [aligned_group(setup, self.rng, 1, offset=None)]
 
     def make_scenario(self):
         self.compare_frames = self.watch_frames
@@ -110,7 +109,7 @@ class InstanceLag513(SkewTest):
         env = self.env
         scenario = self.make_scenario()
         await self.start(scenario, require_output=False)
-        skewed, other = scenario.parts
+        skewed, other = scenario.groups
         skewed_watch, other_watch = self.watches
         self.check(self.instance_lag == self.lag, f"instance lag {self.instance_lag}, {self.lag} intended")
 
@@ -162,7 +161,7 @@ class PhySkew1100ns(SkewTest):
 
     def make_scenario(self):
         self.rng = random.Random(self.seed)
-        part = make_part(self.setup, self.rng, 1, offset=None)
+        part = aligned_group(self.setup, self.rng, 1, offset=None)
         late = self.rng.randrange(2)
         shifts = place_phy_skew(part, self.rng, 126, 495, late)
         lags = part.instance_lags(LAG_FRAMES)
@@ -171,12 +170,12 @@ class PhySkew1100ns(SkewTest):
         self.check(part.lane_lags == [126, 126] and max(lags) <= 512, "skew placement is off")
         frames = frames_for([part], self.compare_frames)
         part.extend_to(frames)
-        return InstScenario([part], self.seed, dec_latency=self.dec_latency, decoder_gaps=self.decoder_gaps)
+        return self.scenario_of([part])
 
     async def body(self):
         await self.start(self.make_scenario())
         watch = self.watches[0]
-        part = self.scenario.parts[0]
+        part = self.scenario.groups[0]
         if not await self.wait_frames(watch, self.compare_frames):
             return
         self.check_single_run(watch)

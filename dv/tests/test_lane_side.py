@@ -5,15 +5,14 @@ from cocotb.triggers import ClockCycles
 
 from kpf_model.line import LanePlan
 from kpf_model.tx import GroupConfig, TxGroup
-from kpf_env.multi_bench import MultiGroupTest
-from kpf_env.multi_line import group_instance_lag
+from kpf_env.base_test import KpfBaseTest
 from kpf_env.scenario import GroupSetup, period_cycles
 
 PHY_SKEW_MAX_CYCLES = 495
 INSTANCE_LAG_LIMIT_BLOCKS = 463
 
 
-class LaneSideTest(MultiGroupTest):
+class LaneSideTest(KpfBaseTest):
     """Bring up the groups of make_runs() together and compare every block of each."""
 
     trace = False
@@ -47,7 +46,7 @@ class BondedColdBringup(LaneSideTest):
             stalls[self.rng.randrange(setup.nphy)] = 0
             self.runs = []
             run = self.new_group(setup, phy_stalls=stalls)
-            lags = [group_instance_lag(run.scenario, frame) for frame in (8, 9, 10)]
+            lags = [run.instance_lag(frame) for frame in (8, 9, 10)]
             if max(lags) <= INSTANCE_LAG_LIMIT_BLOCKS:
                 break
         self.instance_lags = lags
@@ -109,11 +108,11 @@ class LaneLag(LaneSideTest):
     def make_runs(self):
         setup = GroupSetup(index=4, kind=1, nphy=1, base=2, m=4, gid=0x5D)
         run = self.new_group(setup, lane_lag=self.lag)
-        self.check(run.scenario.lane_lags == [self.lag], f"lane lag {run.scenario.lane_lags}")
+        self.check(run.lane_lags == [self.lag], f"lane lag {run.lane_lags}")
         return [run]
 
     async def after_lock(self, runs):
-        self.logger.info(f"lane lag {runs[0].scenario.lane_lags} cycles")
+        self.logger.info(f"lane lag {runs[0].lane_lags} cycles")
 
 
 @pyuvm.test()
@@ -139,7 +138,7 @@ class LaneLag129(LaneSideTest):
     def make_runs(self):
         self.skewed = self.new_group(GroupSetup(index=1, kind=1, nphy=1, base=0, m=4, gid=0x29),
                                      lane_lag=129, silent=True)
-        self.check(self.skewed.scenario.lane_lags == [129], f"lane lag {self.skewed.scenario.lane_lags}")
+        self.check(self.skewed.lane_lags == [129], f"lane lag {self.skewed.lane_lags}")
         self.running = self.new_group(GroupSetup(index=6, kind=0, nphy=1, base=5, m=5, gid=0x71))
         return [self.skewed, self.running]
 
@@ -162,8 +161,8 @@ class LaneLag129(LaneSideTest):
         running = [cycle for cycle, seen in self.history.get(group, []) if seen.state == "RUN"]
         self.check(not running, f"{skewed.name} was seen in RUN in cycles {running[:4]}")
         # Blocks that do leave are compared with the model by the scoreboard.
-        blocks = [env.blocks.blocks[port] for port in skewed.scenario.ports]
-        words = self.multi_decoder.words_sent(skewed.scenario)
+        blocks = [env.blocks.blocks[port] for port in skewed.ports]
+        words = self.scenario.decoder.words_sent(skewed)
         self.logger.info(f"{skewed.name}: {alarms} skew alarms, status {status}, blocks per port {blocks}, "
                          f"{words} decoder port words")
         await self.check_groups([self.running])
@@ -231,7 +230,7 @@ class MapError(LaneSideTest):
         ports = list(self.bad_cfg.ports)
         blocks = [env.blocks.blocks[port] for port in ports]
         self.check(not any(blocks), f"{bad.name} sent blocks {blocks} on ports {ports}")
-        words = self.multi_decoder.words_sent_on(range(4 * bad.setup.base, 4 * bad.setup.base + len(bad.plans)))
+        words = self.scenario.decoder.words_sent_on(range(4 * bad.setup.base, 4 * bad.setup.base + len(bad.plans)))
         self.check(words == 0, f"{bad.name}: {words} words left on the decoder port")
         await self.check_groups([self.running])
         await self.disable_groups(runs)
@@ -285,7 +284,7 @@ class MapErrorRecovery(MapErrorDuplicate):
             return
         await self.check_groups([self.running])
         self.logger.info(env.scoreboard.summary(fixed.check))
-        await self.check_running(fixed.scenario)
+        await self.check_running(fixed)
         status0 = await env.apb.read_checked("IRQ_STATUS0")
         self.check(not status0 >> (16 + group) & 1,
                    f"IRQ_STATUS0 reads 0x{status0:08x}, map error raised again with the lanes fixed")

@@ -3,29 +3,28 @@ import random
 import pyuvm
 
 from kpf_model import format as fmt
-from kpf_env.inst_scenario import InstScenario, make_part
-from kpf_env.inst_test import InstTest
-from kpf_env.scenario import GroupSetup
+from kpf_env.base_test import KpfBaseTest
+from kpf_env.scenario import GroupSetup, aligned_group
 from kpf_env.scoreboard import LATENCY_MAX
 
 
-class LineErrorTest(InstTest):
+class LineErrorTest(KpfBaseTest):
     setup = GroupSetup()
     offset = 0
     frames = 40
 
     def make_scenario(self):
         self.rng = random.Random(self.seed)
-        part = make_part(self.setup, self.rng, self.frames, offset=self.offset)
+        part = aligned_group(self.setup, self.rng, self.frames, offset=self.offset)
         self.plan_line(part)
-        return InstScenario([part], self.seed, dec_latency=self.dec_latency, decoder_gaps=self.decoder_gaps)
+        return self.scenario_of([part])
 
     def plan_line(self, part):
         pass
 
     @property
     def part(self):
-        return self.scenario.parts[0]
+        return self.scenario.groups[0]
 
     @property
     def watch(self):
@@ -162,7 +161,7 @@ class DecoderErrorTest(LineErrorTest):
     def expected_errored(self, oh_only=False):
         """Errored blocks the model predicts inside the compared run."""
         run = self.watch.runs[0]
-        errored = self.scenario.predictor.errored_blocks(self.part.tx)
+        errored = self.part.predictor.errored_blocks()
         count = 0
         for member, port in enumerate(self.part.ports):
             instance = self.part.members[member]
@@ -187,7 +186,7 @@ class UncorrectableSpans(DecoderErrorTest):
         if not await self.wait_running():
             return
         model = scenario.decoder_model
-        tap = scenario.tap
+        tap = scenario.decoder
         part = self.part
         words_per_frame = fmt.period_symbols(part.cfg.m) // fmt.WORD_SYMBOLS + 1
         base = max(self.base_words[lane] for lane in part.logical_lanes)
@@ -232,7 +231,7 @@ class PayloadWordGaps(DecoderErrorTest):
         if not await self.wait_running():
             return
         model = scenario.decoder_model
-        tap = scenario.tap
+        tap = scenario.decoder
         lanes = list(self.part.logical_lanes)
 
         def drop(lane, *steps):

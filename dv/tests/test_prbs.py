@@ -3,16 +3,16 @@ import time
 
 import pyuvm
 
-from kpf_env.inst_scenario import PrbsLine, SilentDecoder
-from kpf_env.inst_test import InstTest
+from kpf_env.base_test import KpfBaseTest
+from kpf_env.decoder import DecoderFront
 from kpf_env.regs import GroupStatus, LaneStatus, SlotStatus, grp_cfg
-from kpf_env.scenario import GroupSetup, period_cycles
+from kpf_env.scenario import GroupSetup, PrbsLine, period_cycles
 
 PROGRESS_WINDOWS = 100
 
 
 @pyuvm.test()
-class PrbsNoLock(InstTest):
+class PrbsNoLock(KpfBaseTest):
     """PRBS31 on all 32 lanes of an enabled 800G group for 2,000 marker windows: no lock, no output."""
 
     seed = 6401
@@ -36,7 +36,7 @@ class PrbsNoLock(InstTest):
         config = grp_cfg(1, setup.kind, setup.nphy, setup.base, setup.m, setup.gid)
         self.check(not await env.apb.write("GRP_CFG", config, group), "enabling GRP_CFG was refused")
         line = PrbsLine(lanes, self.seed)
-        decoder = SilentDecoder()
+        decoder = DecoderFront()
         env.decoder.start(decoder)
         env.lanes.start(line)
         started = time.time()
@@ -75,8 +75,8 @@ class PrbsNoLock(InstTest):
         self.check(status2 == 0, f"IRQ_STATUS2 reads 0x{status2:08x}")
         raised = [cycle for cycle, level in env.irq.changes if level and cycle > self.reset_done]
         self.check(not raised, f"irq_o rose in cycle {raised[:1]}")
-        self.check(decoder.words == 0,
-                   f"{decoder.words} words left on the decoder port, the first in cycle {decoder.first_cycle}")
+        self.check(decoder.total_words == 0,
+                   f"{decoder.total_words} words left on the decoder port, the first in cycle {decoder.first_cycle}")
         self.check(sum(env.blocks.blocks) == 0, f"{sum(env.blocks.blocks)} blocks left the ports")
 
         self.check(not await env.apb.write("GRP_CFG", config & ~1, group), "disabling GRP_CFG was refused")

@@ -36,7 +36,7 @@ class Reconfig2x100To200(RegisterBench):
         bound = await self.bring_up(runs)
         self.check(await self.wait_groups(runs, bound), "groups did not start")
         for run in runs:
-            await self.check_running(run.scenario)
+            await self.check_running(run)
 
         # back-to-back writes
         setup = GroupSetup(index=2, kind=1, nphy=1, base=2, m=5, gid=0x22)
@@ -79,7 +79,7 @@ class Reconfig2x100To200(RegisterBench):
         self.check(latency == self.dec_latency, f"DEC_LATENCY reads {latency} after a refused write")
 
         # the old group stopped as a whole
-        last = [env.blocks.last_valid_cycle[port] for port in old.scenario.ports]
+        last = [env.blocks.last_valid_cycle[port] for port in old.ports]
         self.check(len(set(last)) == 1 and last[0] is not None and last[0] < disabled + DRAIN_CYCLES,
                    f"group 2 ports stopped in cycles {last}, disabled at {disabled}")
         self.detach(old)
@@ -89,8 +89,8 @@ class Reconfig2x100To200(RegisterBench):
         await self.measure_locks([new])
         self.check(await self.wait_groups([new] + others, bound), "the 1 x 200G group or the others stalled")
         for run in [new] + others:
-            await self.check_running(run.scenario)
+            await self.check_running(run)
         for run in [new] + others:
-            await self.check_clean_counters(run.scenario)
+            await self.check_clean_counters(run)
         await self.disable_groups(others + [new])
         env.watchdog.disarm()

@@ -413,7 +413,7 @@ class CounterTest(RegisterTest):
     def make_run(self):
         return self.new_group(GroupSetup(index=0, kind=0, nphy=1, base=0, m=4, gid=0x51), frames=self.frames)
 
-    async def start(self):
+    async def start_group(self):
         run = self.make_run()
         self.runs = [run]
         bound = await self.bring_up([run])
@@ -430,7 +430,7 @@ class RegClearOnRead(CounterTest):
 
     async def body(self):
         env = self.env
-        run = await self.start()
+        run = await self.start_group()
         reads = []
         for _ in range(self.reads):
             transfer = await env.apb.transfer(address_of("PORT_BLK_CNT", 0))
@@ -482,7 +482,7 @@ class RegDecErrCollisions(CounterTest):
         await self.setup_dut()
         config = await self.enable(run)
         self.start_line([run])
-        model = self.multi_decoder.model
+        model = self.scenario.decoder_model
         model.drop_probability = 1.0
         home = 1 << run.setup.base
         released = await env.poll_group(0, lambda status: status.phys_released & home, 3000)

@@ -26,7 +26,7 @@ class ResetTest(RegisterBench):
                 for setup in setups[:groups]]
 
     def member_slots(self, runs):
-        return [port for run in runs for port in run.scenario.ports]
+        return [port for run in runs for port in run.ports]
 
     def loss_bits(self, runs):
         return sum(1 << (LOF + slot) | 1 << (LOM + slot) for slot in self.member_slots(runs))
@@ -86,7 +86,7 @@ class DataResetMidTraffic(ResetTest):
             value = await env.apb.read_checked("GRP_CFG", run.index)
             self.check(value == run.config, f"GRP_CFG[{run.index}] reads 0x{value:08x} while rst_ni is low")
         if self.cycle() < limit:
-            port = runs[0].scenario.ports[0]
+            port = runs[0].ports[0]
             totals[port] += await env.apb.read_checked("PORT_BLK_CNT", port)
         self.check(self.cycle() < pulse.first_low + self.low_cycles,
                    "reads in reset ran past the release")
@@ -127,7 +127,7 @@ class DataResetMidTraffic(ResetTest):
                                                f"were out of frame for longer than 3 frames")
             await self.write_expect("IRQ_STATUS1", bits, context="clear LOF and LOM")
             for run in runs:
-                await self.check_running(run.scenario)
+                await self.check_running(run)
 
         await self.check_alarms(runs, "after rst_ni")
         await finish_groups(self, runs)
@@ -234,7 +234,7 @@ class RegisterResetMidTraffic(ResetTest):
         if not finished:
             return
         for run in runs:
-            await self.check_running(run.scenario)
+            await self.check_running(run)
 
         await self.register_reset(runs, late_read=True)
         env.watchdog.disarm()
@@ -262,7 +262,7 @@ class RandomInitialState(ResetTest):
         runs = self.make_runs(groups=1)
         bound = await self.bring_up(runs)
         self.check(await self.wait_groups(runs, bound), "group 0 did not start")
-        await self.check_running(runs[0].scenario)
+        await self.check_running(runs[0])
         await self.check_alarms(runs, "after power-up")
         await finish_groups(self, runs)
         env.watchdog.disarm()

@@ -6,7 +6,6 @@ import pyuvm
 from kpf_model.format import MARKER_BITS, period_bits
 from kpf_model.line import marker_cycle
 from kpf_model.tx import BLOCK_BYTES
-from kpf_env.multi_line import block_cycle
 from kpf_env.regs import GroupStatus, SlotStatus, address_of, grp_cfg
 from kpf_env.scenario import GroupSetup, period_cycles
 from regs_bench import RegisterBench, finish_groups
@@ -58,9 +57,8 @@ class S1GidChangeInRun(ReviewTest):
         env = self.env
         setup = GroupSetup(index=2, kind=0, nphy=2, base=2, m=4, gid=0x3A)
         run = self.new_group(setup, frames=self.frames)
-        scenario = run.scenario
-        tx = scenario.tx
-        for member, instance in scenario.members.items():
+        tx = run.tx
+        for member, instance in run.members.items():
             for frame in range(self.change_frame, tx.frames):
                 tx.overrides[(member, frame)] = {"gid": self.new_gid}
                 block = tx.oh(instance, frame)
@@ -68,16 +66,15 @@ class S1GidChangeInRun(ReviewTest):
         bound = await self.bring_up([run])
         self.check(await self.wait_groups([run], bound), "group 2 did not start")
 
-        per_frame = scenario.blocks_per_frame
+        per_frame = run.blocks_per_frame
         first_changed = self.change_frame * per_frame
-        changed = max(self.line_cycle(run, block_cycle(scenario, member, first_changed))
-                      for member in scenario.members)
+        changed = max(self.line_cycle(run, run.block_cycle(member, first_changed)) for member in run.members)
         status = await env.group_status(2)
         self.check(status.state == "RUN" and self.cycle() < changed - 100,
                    f"group 2 in {status.state} at cycle {self.cycle()}, the new GID reaches the line at {changed}")
-        await self.until_cycle(changed + math.ceil(4 * scenario.period_cycles))
+        await self.until_cycle(changed + math.ceil(4 * run.period_cycles))
 
-        ports = scenario.ports
+        ports = run.ports
         last = [env.blocks.last_valid_cycle[port] for port in ports]
         self.logger.info(f"new GID on the line in cycle {changed}, ports {ports} stopped in cycles {last} "
                          f"before positions {run.check.position}, first changed OH block at {first_changed}")
@@ -120,7 +117,7 @@ class S2LaneDark(ReviewTest):
         setup = GroupSetup(index=0, kind=0, nphy=1, base=0, m=4, gid=0x2D)
         run = self.new_group(setup, frames=self.frames)
         plan = run.plans[self.rng.randrange(len(run.plans))]
-        period = run.scenario.period_cycles
+        period = run.period_cycles
         dark_line = math.ceil(self.dark_frame * period)
         plan.stalls = list(plan.stalls) + [(dark_line, 1 << 30)]
         bound = await self.bring_up([run])

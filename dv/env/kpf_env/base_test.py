@@ -1,20 +1,36 @@
 import math
+import random
 import time
 
 import cocotb
 import pyuvm
-from cocotb.triggers import ClockCycles, First
+from cocotb.triggers import ClockCycles
 
 from .env import DRAIN_CYCLES, KpfEnv
 from .regs import GroupStatus, LaneStatus, SlotStatus, address_of, grp_cfg
 from .report import ErrorLog
-from .scenario import GroupScenario, GroupSetup
+from .scenario import (
+    GroupSetup,
+    Scenario,
+    crafted_group,
+    drawn_group,
+    exact_lane_lag,
+    leading_stall,
+    period_cycles,
+    phy_skew,
+)
 
 APB_POLL_SLACK = 4
+POLL_CYCLES = 16
 
 
 class KpfBaseTest(pyuvm.uvm_test):
-    """Bring one group up from reset, compare its blocks, then disable and drain it."""
+    """Groups on one line and decoder, brought up from reset, compared block for block, then drained.
+
+    The default body brings up the single group `group`. Other tests make
+    their groups with new_group() or a Scenario of their own and use the
+    steps below.
+    """
 
     seed = 1
     group = GroupSetup()
@@ -27,10 +43,19 @@ class KpfBaseTest(pyuvm.uvm_test):
     decoder_gaps = 0.5
     lane_lag = None
     lock_periods = 4
+    compare_frames = 6
+    check_latency = False
 
     def build_phase(self):
         self.env = KpfEnv("env", self)
         self.checks = ErrorLog(keep=40)
+        self.rng = random.Random(self.seed)
+        self.scenario = None
+        self.runs = []
+        self.watches = []
+        self.history = {}                # group -> [(cycle, GroupStatus)] seen by the tracer
+        self.tracer = None
+        self.tracing = False
 
     async def run_phase(self):
         self.raise_objection()
@@ -50,16 +75,67 @@ class KpfBaseTest(pyuvm.uvm_test):
         self.checks.dump(self.logger, "test checks")
         assert not self.checks, f"{len(self.checks)} failed test checks"
 
-    # STEPS
-    def make_scenario(self):
-        frames = self.frames_bringup + self.frames_compared + self.frames_margin
-        return GroupScenario(
-            self.group, self.seed, frames, dec_latency=self.dec_latency, max_offset=self.max_offset,
-            max_skew=self.max_skew, decoder_gaps=self.decoder_gaps, lane_lag=self.lane_lag)
+    # SCENARIO AND GROUPS
+    def new_scenario(self, **options):
+        options.setdefault("dec_latency", self.dec_latency)
+        options.setdefault("decoder_gaps", self.decoder_gaps)
+        scenario = Scenario(self.seed, **options)
+        scenario.start_cycle = lambda: self.env.lanes.start_cycle
+        self.scenario = scenario
+        return scenario
 
-    def cycle_bound(self, scenario):
-        return math.ceil(scenario.tx.frames * scenario.period_cycles) + 4 * DRAIN_CYCLES + 2000
+    def scenario_of(self, groups):
+        """A scenario of ready-made groups, with the decoder and idle lanes seeded from the test's seed."""
+        scenario = self.new_scenario(idle_seed=self.seed)
+        scenario.add(*groups)
+        return scenario
 
+    def new_group(self, setup, frames=None, seed=None, max_offset=59, max_skew=126, shuffle=True,
+                  lane_lag=None, phy_stalls=None, silent=False, min_cycles=0):
+        """A group with a model transmitter and drawn lane plans, for the test's scenario.
+
+        lane_lag sets every PHY's lane lag exactly, with one bit offset per
+        PHY. phy_stalls holds the lanes of PHY p invalid for phy_stalls[p]
+        cycles, which is skew between PHYs that starts with the lanes turning
+        valid.
+        """
+        if frames is None:
+            period = period_cycles(setup.m)
+            frames = (self.frames_bringup + self.frames_compared + max(self.frames_margin, math.ceil(2000 / period))
+                      + math.ceil(max(phy_stalls or [0]) / period))
+            frames = max(frames, math.ceil(min_cycles / period) + 1)
+        seed = self.rng.getrandbits(24) if seed is None else seed
+        group = drawn_group(setup, seed, frames, max_offset=max_offset, max_skew=max_skew, shuffle=shuffle)
+        group.silent = silent
+        if lane_lag is not None:
+            exact_lane_lag(group, lane_lag, group.rng)
+        if phy_stalls is not None:
+            phy_skew(group, phy_stalls)
+        if self.scenario is None:
+            self.new_scenario()
+        self.runs.append(group)
+        return group
+
+    def crafted_group(self, setup, plans):
+        """A group driven from hand-made lane plans, with nothing predicted."""
+        group = crafted_group(setup, plans)
+        if self.scenario is None:
+            self.new_scenario()
+        self.runs.append(group)
+        return group
+
+    def line_cycles_for(self, setups):
+        """Line length that lets every one of these groups reach its compared frames."""
+        return max((self.frames_bringup + self.frames_compared) * period_cycles(setup.m) for setup in setups) + 2000
+
+    def describe(self, group):
+        return group.describe()
+
+    def cycle_bound(self, groups):
+        longest = max(group.line_cycles() for group in groups if group.predicted)
+        return longest + 4 * DRAIN_CYCLES + 400 * len(groups) + 4000
+
+    # SET-UP
     async def setup_dut(self):
         env = self.env
         await env.reset()
@@ -69,81 +145,200 @@ class KpfBaseTest(pyuvm.uvm_test):
         self.check(
             await env.apb.read_checked("DEC_LATENCY") == self.dec_latency, "DEC_LATENCY does not read back")
 
-    async def enable_group(self, scenario):
-        env = self.env
-        setup = scenario.setup
+    async def enable(self, group, expect_refused=False):
+        setup = group.setup
         value = grp_cfg(1, setup.kind, setup.nphy, setup.base, setup.m, setup.gid)
-        self.check(not await env.apb.write("GRP_CFG", value, setup.index), "enabling GRP_CFG was refused")
-        readback = await env.apb.read_checked("GRP_CFG", setup.index)
-        self.check(readback == value, f"GRP_CFG reads 0x{readback:08x} after writing 0x{value:08x}")
+        transfer = await self.env.apb.transfer(address_of("GRP_CFG", setup.index), value)
+        if expect_refused:
+            self.check(transfer.slverr, f"enabling {group.name} with 0x{value:08x} was accepted")
+            return None
+        self.check(not transfer.slverr, f"enabling {group.name} with 0x{value:08x} was refused")
+        readback = await self.env.apb.read_checked("GRP_CFG", setup.index)
+        self.check(readback == value, f"GRP_CFG[{setup.index}] reads 0x{readback:08x} after writing 0x{value:08x}")
+        group.config = value
+        group.enabled_cycle = transfer.end_cycle
         return value
 
-    def start_traffic(self, scenario):
-        self.env.decoder.start(scenario.decoder)
-        self.env.lanes.start(scenario.line)
+    def start_line(self, groups=None, decoder_seed=None):
+        """Drive the groups' lanes and PRBS elsewhere, and answer the decoder port from one model.
 
-    async def measure_lock(self, scenario):
+        The decoder model is seeded from the test's random numbers unless
+        the scenario has a seed of its own.
+        """
+        if decoder_seed is None and self.scenario.decoder_seed is None:
+            decoder_seed = self.rng.getrandbits(32)
+        self.scenario.build_line(groups, decoder_seed=decoder_seed)
+        self.start_traffic()
+
+    def start_traffic(self):
+        self.env.decoder.start(self.scenario.decoder)
+        self.env.lanes.start(self.scenario.line)
+
+    def replace_group(self, old, new, margin=1024):
+        """Hand the lanes of old (or of the new group's slices) to new from a line cycle margin ahead."""
+        return self.scenario.replace(old, new, margin)
+
+    def line_cycle_now(self):
+        """Line cycle the lanes present now."""
+        return self.env.cycle() - self.env.lanes.start_cycle
+
+    # SCOREBOARD
+    def attach(self, group, frames=None, latency=True, restarts=False, silent=None):
+        """Check the group's member ports block for block against the model."""
+        frames = self.frames_compared if frames is None else frames
+        silent = group.silent if silent is None else silent
+        group.check = self.env.scoreboard.add_group(
+            group.name, group.ports, group.streams(), target_blocks=frames * group.blocks_per_frame,
+            input_cycle=self.scenario.input_cycle(group) if latency else None, dec_latency=self.dec_latency,
+            silent=silent, restarts=restarts)
+        self.env.watchdog.reports.append(lambda check=group.check: self.env.scoreboard.summary(check))
+        return group.check
+
+    def detach(self, group):
+        self.env.scoreboard.remove_group(group.check)
+
+    async def wait_groups(self, groups, bound):
         env = self.env
-        lanes = scenario.physical_lanes()
-        period = scenario.period_cycles
-        limit = math.ceil(self.lock_periods * period) + scenario.max_skew + 200
         start = env.cycle()
-        locked_cycle = None
-        while locked_cycle is None and env.cycle() - start <= limit:
-            cycle = await env.poll_group(scenario.setup.index, lambda status: status.all_locked, limit)
-            if cycle is None:
-                break
+        finished = True
+        for group in groups:
+            left = max(bound - (env.cycle() - start), 1)
+            if not await env.scoreboard.wait_group(group.check, env.dut.clk_i, left):
+                self.checks(f"blocks not all compared: {env.scoreboard.summary(group.check)}")
+                finished = False
+        return finished
+
+    async def wait_blocks(self, watch, count, limit, runs=1):
+        """Wait until run number `runs` of a group has compared `count` blocks per member."""
+        start = self.env.cycle()
+        while self.env.cycle() - start <= limit:
+            if len(watch.runs) >= runs and min(watch.runs[runs - 1].compared) >= count:
+                return True
+            await ClockCycles(self.env.dut.clk_i, POLL_CYCLES)
+        self.checks(f"{watch.name}: run {runs} compared fewer than {count} blocks within {limit} cycles, "
+                    f"{self.env.scoreboard.summary(watch)}")
+        return False
+
+    async def wait_frames(self, watch, frames, runs=1):
+        group = self.group_of(watch)
+        limit = math.ceil((frames + 30) * group.period_cycles) + 2000
+        return await self.wait_blocks(watch, frames * group.blocks_per_frame, limit, runs)
+
+    async def wait_cycles(self, cycles):
+        await ClockCycles(self.env.dut.clk_i, cycles)
+
+    def group_of(self, watch):
+        return next(group for group in self.scenario.groups if group.check is watch)
+
+    def check_single_run(self, watch):
+        self.check(len(watch.runs) == 1, f"{watch.name} ran {len(watch.runs)} times, once expected: "
+                                         f"{self.env.scoreboard.summary(watch)}")
+
+    def log_latency(self):
+        for watch in self.watches:
+            compared = sum(min(run.compared) for run in watch.runs)
+            self.logger.info(f"{watch.name}: latency {watch.latency_min}..{watch.latency_max} cycles "
+                             f"over {compared} blocks per member")
+            if self.check_latency:
+                self.check(watch.latency_max is not None, f"{watch.name}: no latency was measured")
+
+    # LOCK
+    def lock_bound(self, group):
+        return math.ceil(self.lock_periods * group.period_cycles)
+
+    def lock_reference(self, group):
+        """Cycle in which the last lane of the group turned valid with its own traffic, or the enable."""
+        env = self.env
+        start = env.lanes.start_cycle + group.line_start + max(leading_stall(plan) for plan in group.plans)
+        first_valid = env.lanes.last_lane_valid_cycle(group.physical_lanes)
+        candidates = [start, group.enabled_cycle or 0]
+        if first_valid is not None:
+            candidates.append(first_valid)
+        return max(candidates)
+
+    async def measure_locks(self, groups, limit=None, strict=False):
+        """Poll GRP_STATUS of each group until all its lanes are locked and check the lock time.
+
+        Lock happened after the last poll that saw a lane unlocked, so the
+        check fails only when that poll is past the bound already. Both ends
+        of the window are logged. With strict, the poll that saw the lock
+        must also be within the bound and the poll time.
+        """
+        env = self.env
+        pending = list(groups)
+        limit = limit or max(self.lock_bound(group) + max(leading_stall(plan) for plan in group.plans) + 400
+                             for group in groups)
+        start = env.cycle()
+        last_poll = {group.index: start for group in groups}
+        while pending and env.cycle() - start <= limit:
+            for group in list(pending):
+                transfer = await env.apb.transfer(address_of("GRP_STATUS", group.index))
+                self.check(not transfer.slverr, f"read of GRP_STATUS[{group.index}] completed with pslverr")
+                if GroupStatus.decode(transfer.rdata).all_locked:
+                    reference = self.lock_reference(group)
+                    group.lock_reference = reference
+                    group.lock_window = (last_poll[group.index] - reference, transfer.end_cycle - reference)
+                    pending.remove(group)
+                last_poll[group.index] = transfer.end_cycle
+        for group in groups:
+            if not self.check(group.lock_window is not None,
+                              f"{group.name}: lanes not all locked within {limit} cycles"):
+                continue
+            bound = self.lock_bound(group)
+            earliest, seen = group.lock_window
+            self.logger.info(
+                f"{group.name}: lanes locked {max(earliest, 0)} to {seen} cycles after the last lane turned valid "
+                f"(bound {bound}, marker period {group.period_cycles:.1f} cycles)")
+            self.check(earliest <= bound, f"{group.name}: lock took more than {earliest} cycles, bound {bound}")
+            if strict:
+                self.check(seen <= bound + APB_POLL_SLACK,
+                           f"{group.name}: lock seen {seen} cycles after the last lane turned valid, more than "
+                           f"{bound + APB_POLL_SLACK}")
             unlocked = []
-            for lane in lanes:
+            for lane in group.physical_lanes:
                 if not LaneStatus.decode(await env.apb.read_checked("LANE_STATUS", lane)).locked:
                     unlocked.append(lane)
-            if unlocked:
-                self.check(False, f"cycle {cycle}: GRP_STATUS reports all lanes locked, "
-                                  f"LANE_STATUS shows lanes {unlocked} unlocked")
-            else:
-                locked_cycle = cycle
-        valid_cycle = env.lanes.last_lane_valid_cycle(lanes)
-        if not self.check(locked_cycle is not None, f"lanes not all locked within {limit} cycles"):
-            return None
-        lock_time = locked_cycle - valid_cycle
-        bound = math.ceil(self.lock_periods * period) + APB_POLL_SLACK
-        self.logger.info(
-            f"lanes locked {lock_time} cycles after the last lane turned valid "
-            f"(bound {bound}, marker period {period:.1f} cycles)")
-        self.check(lock_time <= bound, f"lock took {lock_time} cycles, more than {bound}")
-        return lock_time
+            self.check(not unlocked, f"{group.name}: GRP_STATUS reports all lanes locked, lanes {unlocked} are not")
 
-    async def trace_group(self, scenario, interval=64):
-        """Log every change of the group and slot status, to show where a bring-up stalls."""
+    # TRACING
+    async def trace_groups(self, groups, interval=128, slots=False):
+        """Log every change of the groups' status, to show where a bring-up stalls."""
         env = self.env
-        last = None
+        last = {}
         while self.tracing:
-            status = await env.group_status(scenario.setup.index)
-            slots = []
-            for port in scenario.ports:
-                slots.append(SlotStatus.decode(await env.apb.read_checked("SLOT_STATUS", port)))
-            summary = (status, tuple((s.in_frame, s.in_multiframe, s.lof, s.lom) for s in slots))
-            if summary != last:
-                flags = " ".join(
-                    f"slot{port}:{'IF' if s.in_frame else 'OOF'}/{'IM' if s.in_multiframe else 'OOM'}"
-                    for port, s in zip(scenario.ports, slots))
-                self.trace.append((env.cycle(), status, slots))
-                self.logger.info(f"cycle {env.cycle()}: {status.state} locked {int(status.all_locked)} "
-                                 f"map {int(status.map_committed)} armed 0x{status.phys_armed:02x} "
-                                 f"released 0x{status.phys_released:02x} {flags}")
-                last = summary
+            for group in groups:
+                status = await env.group_status(group.index)
+                self.history.setdefault(group.index, []).append((env.cycle(), status))
+                seen = [SlotStatus.decode(await env.apb.read_checked("SLOT_STATUS", port))
+                        for port in group.ports] if slots else []
+                summary = (status, tuple((s.in_frame, s.in_multiframe, s.lof, s.lom) for s in seen))
+                if last.get(group.index) != summary:
+                    flags = "".join(
+                        f" slot{port}:{'IF' if s.in_frame else 'OOF'}/{'IM' if s.in_multiframe else 'OOM'}"
+                        for port, s in zip(group.ports, seen))
+                    self.logger.info(f"cycle {env.cycle()}: {group.name} {status.state} "
+                                     f"locked {int(status.all_locked)} map {int(status.map_committed)} "
+                                     f"error {int(status.map_error)} armed 0x{status.phys_armed:02x} "
+                                     f"released 0x{status.phys_released:02x}{flags}")
+                    last[group.index] = summary
             await ClockCycles(env.dut.clk_i, interval)
 
-    async def wait_compared(self, scenario, bound):
-        env = self.env
-        timeout = ClockCycles(env.dut.clk_i, bound)
-        await First(env.scoreboard.done.wait(), timeout)
-        return env.scoreboard.done.is_set()
+    def start_tracing(self, groups, interval=128, slots=False):
+        self.tracing = True
+        return cocotb.start_soon(self.trace_groups(groups, interval, slots))
 
-    async def check_running(self, scenario):
+    async def stop_tracing(self, tracer):
+        # The tracer finishes its APB transfer before it stops, so no
+        # completion is left over for the next access.
+        self.tracing = False
+        if tracer is not None:
+            await tracer
+
+    # CLOSING CHECKS
+    async def check_running(self, group):
         env = self.env
-        setup = scenario.setup
-        cfg = scenario.cfg
+        setup = group.setup
+        cfg = group.cfg
         status = await env.group_status(setup.index)
         homes = sum(1 << cfg.home_slice(phy) for phy in range(cfg.nphy))
         self.check(status.state == "RUN", f"group state {status.state} while blocks flow")
@@ -152,11 +347,11 @@ class KpfBaseTest(pyuvm.uvm_test):
         self.check(status.phys_armed == homes, f"PHYs armed 0x{status.phys_armed:02x}, expected 0x{homes:02x}")
         self.check(status.phys_released == homes,
                    f"PHYs released 0x{status.phys_released:02x}, expected 0x{homes:02x}")
-        for physical, lane in sorted(scenario.lane_map().items()):
+        for physical, lane in sorted(group.lane_map().items()):
             lane_status = LaneStatus.decode(await env.apb.read_checked("LANE_STATUS", physical))
             self.check(lane_status.locked and lane_status.lane == lane,
                        f"physical lane {physical} carries lane {lane}, status {lane_status}")
-        for member, port in enumerate(scenario.ports):
+        for member, port in enumerate(group.ports):
             slot = SlotStatus.decode(await env.apb.read_checked("SLOT_STATUS", port))
             self.check(slot.in_frame and slot.in_multiframe and not slot.lof and not slot.lom,
                        f"slot {port} status {slot}")
@@ -164,17 +359,17 @@ class KpfBaseTest(pyuvm.uvm_test):
             self.check(captured >> 31 & 1 and captured >> 8 & 0xFF == setup.gid and captured >> 16 & 0xFF == member,
                        f"slot {port} captured OH 0x{captured:08x}")
 
-    async def check_clean_counters(self, scenario):
+    async def check_clean_counters(self, group):
         env = self.env
-        setup = scenario.setup
+        setup = group.setup
         for name in ("GRP_SKEW_CNT", "GRP_DEC_ERR_CNT"):
             value = await env.apb.read_checked(name, setup.index)
             self.check(value == 0, f"{name}[{setup.index}] reads {value}")
-        for physical in scenario.physical_lanes():
+        for physical in group.physical_lanes:
             for name in ("LANE_BITERR_CNT", "LANE_LOSS_CNT"):
                 value = await env.apb.read_checked(name, physical)
                 self.check(value == 0, f"{name}[{physical}] reads {value}")
-        for port in scenario.ports:
+        for port in group.ports:
             value = await env.apb.read_checked("SLOT_CRC_ERR_CNT", port)
             self.check(value == 0, f"SLOT_CRC_ERR_CNT[{port}] reads {value}")
         group_bits = 0x0101_0101 << setup.index
@@ -182,70 +377,189 @@ class KpfBaseTest(pyuvm.uvm_test):
         self.check(status0 & group_bits == 0, f"IRQ_STATUS0 reads 0x{status0:08x}")
         status1 = await env.apb.read_checked("IRQ_STATUS1")
         self.check(status1 & (0x0101 << setup.index) == 0, f"IRQ_STATUS1 reads 0x{status1:08x}")
-        lane_bits = sum(1 << lane for lane in scenario.physical_lanes())
+        lane_bits = sum(1 << lane for lane in group.physical_lanes)
         status2 = await env.apb.read_checked("IRQ_STATUS2")
         self.check(status2 & lane_bits == 0, f"IRQ_STATUS2 reads 0x{status2:08x}")
         raised = [cycle for cycle, level in env.irq.changes if level and cycle > self.reset_done]
         self.check(not raised, f"irq_o rose in cycle {raised[:1]} with every interrupt enable clear")
 
-    async def disable_and_drain(self, scenario, group_check, config):
+    async def check_groups(self, groups):
+        """Check the status and counters of running groups, all before any of them is disabled."""
+        for group in groups:
+            self.logger.info(self.env.scoreboard.summary(group.check))
+            await self.check_running(group)
+        for group in groups:
+            await self.check_clean_counters(group)
+
+    async def check_slots_aligned(self, group):
+        for port in group.ports:
+            slot = SlotStatus.decode(await self.env.apb.read_checked("SLOT_STATUS", port))
+            self.check(slot.in_frame and slot.in_multiframe and not slot.lof and not slot.lom,
+                       f"slot {port} status {slot}")
+
+    async def read_counter(self, name, index=0):
+        return await self.env.apb.read_checked(name, index)
+
+    async def clear_interrupts(self):
+        # LOF and LOM are raised while the slots align after the enable
+        for name in ("IRQ_STATUS0", "IRQ_STATUS1", "IRQ_STATUS2"):
+            await self.env.apb.write_checked(name, 0xFFFF_FFFF)
+
+    async def check_no_alarm(self, group, dec_errors=0):
+        index = group.setup.index
+        skew = await self.read_counter("GRP_SKEW_CNT", index)
+        self.check(skew == 0, f"GRP_SKEW_CNT[{index}] reads {skew}")
+        dec = await self.read_counter("GRP_DEC_ERR_CNT", index)
+        self.check(dec == dec_errors, f"GRP_DEC_ERR_CNT[{index}] reads {dec}, expected {dec_errors}")
+        for port in group.ports:
+            crc = await self.read_counter("SLOT_CRC_ERR_CNT", port)
+            self.check(crc == 0, f"SLOT_CRC_ERR_CNT[{port}] reads {crc}")
+        status0 = await self.read_counter("IRQ_STATUS0")
+        self.check(status0 & (0x0101_0101 << index) == 0, f"IRQ_STATUS0 reads 0x{status0:08x}")
+        status1 = await self.read_counter("IRQ_STATUS1")
+        slots = sum(0x0101_0000 << port for port in group.ports)
+        expected = (1 << (8 + index)) if dec_errors else 0
+        self.check(status1 & (slots | 0x0101 << index) == expected,
+                   f"IRQ_STATUS1 reads 0x{status1:08x}, expected 0x{expected:08x} in the group's bits")
+
+    async def disable_groups(self, groups):
+        """Disable the groups back to back, wait for the drain and check how their ports stopped.
+
+        A group that sent blocks must stop on all member ports in one cycle,
+        within the drain, and its port counters must match what left. A
+        silent group may have sent nothing.
+        """
         env = self.env
-        setup = scenario.setup
-        transfer = await env.apb.transfer(address_of("GRP_CFG", setup.index), config & ~1)
-        self.check(not transfer.slverr, "disabling GRP_CFG was refused")
-        disabled = transfer.end_cycle
+        disabled = {}
+        for group in groups:
+            transfer = await env.apb.transfer(address_of("GRP_CFG", group.index), group.config & ~1)
+            self.check(not transfer.slverr, f"disabling {group.name} was refused")
+            disabled[group.index] = transfer.end_cycle
         draining = await env.apb.read_checked("DRAINING")
-        self.check(draining >> setup.index & 1, f"DRAINING reads 0x{draining:02x} just after the disable")
-        drained = await env.wait_drained(limit=DRAIN_CYCLES + 64)
-        self.logger.info(f"group drained {drained} cycles after the first poll")
-        env.scoreboard.remove_group(group_check)
-        last = [env.blocks.last_valid_cycle[port] for port in scenario.ports]
-        self.check(len(set(last)) == 1, f"member ports stopped in different cycles {last}")
-        self.check(all(cycle is not None and cycle < disabled + DRAIN_CYCLES for cycle in last),
-                   f"member ports kept sending until cycles {last}, disabled at {disabled}")
-        for port in scenario.ports:
-            blocks = await env.apb.read_checked("PORT_BLK_CNT", port)
-            errors = await env.apb.read_checked("PORT_ERR_BLK_CNT", port)
-            self.check(blocks == env.blocks.blocks[port],
-                       f"PORT_BLK_CNT[{port}] reads {blocks}, {env.blocks.blocks[port]} blocks left the port")
-            self.check(errors == env.blocks.err_blocks[port],
-                       f"PORT_ERR_BLK_CNT[{port}] reads {errors}, {env.blocks.err_blocks[port]} left with err")
+        for group in groups:
+            self.check(draining >> group.index & 1,
+                       f"DRAINING reads 0x{draining:02x} just after {group.name} was disabled")
+        slack = 8 * len(groups) if len(groups) > 1 else 0
+        drained = await env.wait_drained(limit=DRAIN_CYCLES + 64 + slack)
+        self.logger.info(f"groups drained {drained} cycles after the first poll")
+        for group in groups:
+            silent = group.check is None or group.check.silent
+            if group.check is not None and group.check in env.scoreboard.groups:
+                env.scoreboard.remove_group(group.check)
+            ports = group.ports
+            end = disabled[group.index] + DRAIN_CYCLES
+            last = [env.blocks.last_valid_cycle[port] for port in ports]
+            self.check(len(set(last)) == 1, f"{group.name}: member ports stopped in different cycles {last}")
+            self.check(all((cycle is None and silent) or (cycle is not None and cycle < end) for cycle in last),
+                       f"{group.name}: member ports kept sending until cycles {last}, "
+                       f"disabled at {disabled[group.index]}")
+            for port in ports:
+                blocks = await env.apb.read_checked("PORT_BLK_CNT", port)
+                errors = await env.apb.read_checked("PORT_ERR_BLK_CNT", port)
+                self.check(blocks == env.blocks.blocks[port],
+                           f"PORT_BLK_CNT[{port}] reads {blocks}, {env.blocks.blocks[port]} blocks left the port")
+                self.check(errors == env.blocks.err_blocks[port],
+                           f"PORT_ERR_BLK_CNT[{port}] reads {errors}, {env.blocks.err_blocks[port]} left with err")
+        decoder = self.scenario.decoder if self.scenario is not None else None
+        if decoder is not None:
+            self.check(not decoder.mismatches,
+                       f"planned error frames differ from the marker counts: {decoder.mismatches[:4]}")
+            self.check(not decoder.hooks, f"{len(decoder.hooks)} planned decoder errors never found their marker")
+
+    async def disable_all(self):
+        await self.disable_groups(self.scenario.groups)
+
+    # WHOLE FLOWS
+    async def bring_up(self, groups, trace=False, strict_lock=False):
+        """Reset, enable every group after the post-reset drain, start the line and measure the locks."""
+        env = self.env
+        for group in groups:
+            self.logger.info(group.describe())
+        bound = self.cycle_bound(groups)
+        env.watchdog.arm(bound)
+        await self.setup_dut()
+        for group in groups:
+            if group.predicted:
+                self.attach(group)
+        for group in groups:
+            await self.enable(group)
+        self.start_line(groups)
+        self.tracer = self.start_tracing(groups) if trace else None
+        await self.measure_locks([group for group in groups if group.predicted], strict=strict_lock)
+        return bound
+
+    async def run_to_end(self, groups, bound):
+        """Wait for every predicted, non-silent group to be compared, check them all, then disable them."""
+        checked = [group for group in groups if group.predicted and not group.silent]
+        finished = await self.wait_groups(checked, bound)
+        if self.tracer is not None:
+            await self.stop_tracing(self.tracer)
+        if not finished:
+            return False
+        await self.check_groups(checked)
+        await self.disable_groups(groups)
+        self.env.watchdog.disarm()
+        return True
+
+    async def start(self, scenario, require_output=True):
+        """Enable every group of a scenario and compare each run by run, with no target."""
+        env = self.env
+        self.scenario = scenario
+        scenario.start_cycle = lambda: env.lanes.start_cycle
+        bound = (math.ceil(scenario.frames * scenario.period_cycles)
+                 + 2 * DRAIN_CYCLES * len(scenario.groups) + 3000)
+        for group in scenario.groups:
+            self.logger.info(f"seed {self.seed}, {group.describe()}")
+        self.logger.info(f"{scenario.frames} frames, DEC_LATENCY {self.dec_latency}, bound {bound} cycles")
+        env.watchdog.arm(bound)
+        await self.setup_dut()
+        self.watches = [self.attach(group, frames=0, latency=self.check_latency, restarts=True,
+                                    silent=not require_output) for group in scenario.groups]
+        for group in scenario.groups:
+            await self.enable(group)
+        scenario.build_line()
+        self.start_traffic()
+
+    async def compare_groups(self):
+        """Compare compare_frames of each group of make_scenario() in one run, then disable them."""
+        scenario = self.make_scenario()
+        await self.start(scenario)
+        compared = True
+        for watch in self.watches:
+            compared &= await self.wait_frames(watch, self.compare_frames)
+        if not compared:
+            return
+        for group, watch in zip(scenario.groups, self.watches):
+            self.check_single_run(watch)
+            await self.check_running(group)
+            await self.check_clean_counters(group)
+        self.log_latency()
+        await self.disable_all()
+        self.env.watchdog.disarm()
 
     async def body(self):
+        """Bring up `group` from reset, compare frames_compared frames of it, then disable and drain it."""
         env = self.env
-        scenario = self.make_scenario()
-        self.scenario = scenario
-        bound = self.cycle_bound(scenario)
-        self.logger.info(
-            f"seed {self.seed}, group {self.group}, lane map {scenario.lane_map()}, "
-            f"lane lag {scenario.lane_lags}, {scenario.tx.frames} frames, bound {bound} cycles")
+        frames = self.frames_bringup + self.frames_compared + self.frames_margin
+        group = drawn_group(self.group, self.seed, frames, max_offset=self.max_offset, max_skew=self.max_skew,
+                            lane_lag=self.lane_lag)
+        scenario = self.new_scenario(decoder_seed=group.decoder_seed, idle_seed=self.seed)
+        scenario.add(group)
+        self.runs = [group]
+        bound = math.ceil(group.tx.frames * group.period_cycles) + 4 * DRAIN_CYCLES + 2000
+        self.logger.info(f"seed {self.seed}, {group.describe()}, bound {bound} cycles")
         env.watchdog.arm(bound)
 
         await self.setup_dut()
-        group_check = env.scoreboard.add_group(
-            f"group {self.group.index}", scenario.ports, scenario.expected(),
-            target_blocks=self.frames_compared * scenario.blocks_per_frame,
-            input_cycle=scenario.input_cycle, dec_latency=self.dec_latency)
-        env.watchdog.reports.append(lambda: env.scoreboard.summary(group_check))
-        config = await self.enable_group(scenario)
-        scenario.driver_start = lambda: env.lanes.start_cycle
-        self.start_traffic(scenario)
-
-        await self.measure_lock(scenario)
-        self.trace = []
-        self.tracing = True
-        tracer = cocotb.start_soon(self.trace_group(scenario))
-        compared = await self.wait_compared(scenario, bound)
-
-        # The tracer finishes its APB transfer before it stops, so no
-        # completion is left over for the next access.
-        self.tracing = False
-        await tracer
+        self.attach(group)
+        await self.enable(group)
+        self.start_line([group])
+        await self.measure_locks([group], strict=True)
+        tracer = self.start_tracing([group], interval=64, slots=True)
+        compared = await self.wait_groups([group], bound)
+        await self.stop_tracing(tracer)
         if not compared:
-            self.checks(f"blocks not all compared: {env.scoreboard.summary(group_check)}")
             return
-        self.logger.info(env.scoreboard.summary(group_check))
-        await self.check_running(scenario)
-        await self.check_clean_counters(scenario)
-        await self.disable_and_drain(scenario, group_check, config)
+        await self.check_groups([group])
+        await self.disable_groups([group])
         env.watchdog.disarm()

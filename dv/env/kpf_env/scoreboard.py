@@ -1,12 +1,17 @@
 from dataclasses import dataclass, field
 
 import pyuvm
-from cocotb.triggers import Event
+from cocotb.triggers import ClockCycles, Event, First
 
-from .monitors import PORTS, BLOCK_BITS, BlockCycle
+from .monitors import BLOCK_BITS, BlockCycle, PORTS
 from .report import ErrorLog
 
 LATENCY_MAX = 64
+
+# A group that may restart and shows no block for this long has stopped, and
+# its next block must open a new run with an OH block on every member port.
+# Blocks of a running group are never more than a few cycles apart.
+STOP_GAP = 100
 
 
 def mfas_of(block):
@@ -14,54 +19,81 @@ def mfas_of(block):
 
 
 @dataclass
-class ExpectedMember:
-    """Blocks that one member of a group was sent with, in order."""
-
-    data: list
-    sof: list
-    err_of: object = None            # position -> expected blk_err_o
-    _index: dict = None
-
-    def err_at(self, position):
-        return bool(self.err_of(position)) if self.err_of is not None else False
-
-    def positions_of(self, block):
-        if self._index is None:
-            self._index = {}
-            for position, value in enumerate(self.data):
-                self._index.setdefault(value, []).append(position)
-        return self._index.get(block, [])
-
-    def oh_positions(self, mfas):
-        return [p for p, sof in enumerate(self.sof) if sof and mfas_of(self.data[p]) == mfas]
+class Run:
+    start_cycle: int
+    start_frame: int
+    start_mfas: int
+    first: list                      # first position per member
+    next: list                       # next expected position per member
+    compared: list
+    last_cycle: int
+    end_cycle: int = None
 
 
 @dataclass
 class GroupCheck:
+    """What the scoreboard knows of one group: its expected streams, runs and error counts.
+
+    A group that may not restart has exactly one run, and every block after
+    a pause is compared with the next position of that run. A silent group
+    need not send anything, but every block it does send must match.
+    """
+
     name: str
     ports: list                      # member j leaves on ports[j]
-    expected: list                   # ExpectedMember per member
-    target_blocks: int
+    streams: list                    # ExpectedStream per member
     input_cycle: object = None       # (member, position) -> cycle of the block's last bit
     dec_latency: int = 0
+    target_blocks: int = 0           # blocks per member before the group is finished
+    silent: bool = False
+    restarts: bool = False
     mask: int = 0
-    started: bool = False
-    start_cycle: int = None
-    start_mfas: int = None
-    position: list = field(default_factory=list)
-    compared: list = field(default_factory=list)
+    runs: list = field(default_factory=list)
+    running: bool = False
     lost: int = 0
     duplicated: int = 0
     out_of_order: int = 0
     corrupt: int = 0
     flag_errors: int = 0
+    split_cycles: int = 0
+    errored_blocks: int = 0
+    wraps: list = field(default_factory=list)
     latency_min: int = None
     latency_max: int = None
     latency_over: int = 0
+    last_exact: list = field(default_factory=list)
+    finished: Event = None
+
+    @property
+    def run(self):
+        return self.runs[-1] if self.runs else None
+
+    @property
+    def started(self):
+        return bool(self.runs)
+
+    @property
+    def position(self):
+        """Next expected position per member in the current run."""
+        return list(self.run.next) if self.runs else [None] * len(self.ports)
+
+    @property
+    def compared(self):
+        """Blocks compared per member over all runs."""
+        return [sum(run.compared[member] for run in self.runs) for member in range(len(self.ports))]
+
+    def reached_target(self):
+        return min(self.compared) >= self.target_blocks
 
 
 class Scoreboard(pyuvm.uvm_subscriber):
-    """Compare every block of every running group with the blocks its members were sent."""
+    """Compare every block of every checked group with the blocks its members were sent.
+
+    Each run of a group must start with an OH block of one frame on every
+    member port, in the same cycle and at the same MFAS, continue block for
+    block, and start after the blocks of the run before it. A block on a
+    port of no checked group is a stray block and an error.
+    """
 
     def build_phase(self):
         self.groups = []
@@ -72,191 +104,204 @@ class Scoreboard(pyuvm.uvm_subscriber):
         self.stray_blocks = 0
 
     # GROUP BOOKKEEPING
-    def add_group(self, name, ports, expected, target_blocks, input_cycle=None, dec_latency=0):
-        group = GroupCheck(
-            name=name,
-            ports=list(ports),
-            expected=expected,
-            target_blocks=target_blocks,
-            input_cycle=input_cycle,
-            dec_latency=dec_latency,
-        )
-        group.mask = sum(1 << port for port in group.ports)
-        group.position = [None] * len(group.ports)
-        group.compared = [0] * len(group.ports)
-        for port in group.ports:
+    def add_group(self, name, ports, streams, target_blocks=0, input_cycle=None, dec_latency=0, silent=False,
+                  restarts=False):
+        check = GroupCheck(name=name, ports=list(ports), streams=list(streams), input_cycle=input_cycle,
+                           dec_latency=dec_latency, target_blocks=0 if silent else target_blocks, silent=silent,
+                           restarts=restarts)
+        check.mask = sum(1 << port for port in check.ports)
+        check.wraps = [0] * len(check.ports)
+        check.last_exact = [None] * len(check.ports)
+        check.finished = Event()
+        if silent or check.target_blocks == 0:
+            check.finished.set()
+        for port in check.ports:
             if self.port_owner[port] is not None:
                 raise ValueError(f"port {port} is already checked for {self.port_owner[port].name}")
-            self.port_owner[port] = group
-        self.groups.append(group)
+            self.port_owner[port] = check
+        self.groups.append(check)
         self.done.clear()
-        return group
+        return check
 
-    def remove_group(self, group):
-        for port in group.ports:
+    def remove_group(self, check):
+        for port in check.ports:
             self.port_owner[port] = None
-        self.groups.remove(group)
-        self.retired.append(group)
+        self.groups.remove(check)
+        self.retired.append(check)
 
     def all_done(self):
-        return all(min(group.compared) >= group.target_blocks for group in self.groups)
+        return all(check.reached_target() for check in self.groups)
+
+    async def wait_group(self, check, clock, cycles):
+        """Wait until every member of the group has been compared up to its target, or give up."""
+        if not check.finished.is_set():
+            await First(check.finished.wait(), ClockCycles(clock, cycles))
+        return check.finished.is_set()
 
     # PER CYCLE
     def write(self, sample: BlockCycle):
         valid = sample.valid
-        for group in self.groups:
-            present = valid & group.mask
+        for check in self.groups:
+            present = valid & check.mask
             if present:
-                self._group_cycle(group, sample, present)
-                valid &= ~group.mask
+                self._cycle(check, sample, present)
+                valid &= ~check.mask
         if valid:
             self.stray_blocks += valid.bit_count()
             ports = [port for port in range(PORTS) if valid >> port & 1]
-            self.errors(f"cycle {sample.cycle}: block on port(s) {ports}, which belong to no running group")
+            self.errors(f"cycle {sample.cycle}: block on port(s) {ports}, which belong to no checked group")
 
-    def _group_cycle(self, group, sample, present):
+    def _cycle(self, check, sample, present):
         cycle = sample.cycle
-        if present != group.mask:
-            missing = [port for port in group.ports if not present >> port & 1]
-            self.errors(f"{group.name} cycle {cycle}: member ports {missing} have no block while the others do")
-        if not group.started:
-            if not sample.sof & present:
-                self.errors(f"{group.name} cycle {cycle}: block before the first OH block")
-                return
-            self._start(group, sample, present)
-            if not group.started:
-                return
-        for member, port in enumerate(group.ports):
+        if check.restarts and check.running and cycle - check.run.last_cycle > STOP_GAP:
+            check.running = False
+            check.run.end_cycle = check.run.last_cycle
+        if present != check.mask:
+            check.split_cycles += 1
+            missing = [port for port in check.ports if not present >> port & 1]
+            self.errors(f"{check.name} cycle {cycle}: member ports {missing} have no block while the others do")
+        if not check.running and not self._start(check, sample, present):
+            return
+        check.run.last_cycle = cycle
+        for member, port in enumerate(check.ports):
             if present >> port & 1:
-                self._compare(group, member, sample, port)
+                self._compare(check, member, sample, port)
+        if not check.finished.is_set() and check.reached_target():
+            check.finished.set()
         if self.all_done():
             self.done.set()
 
-    def _start(self, group, sample, present):
+    def _start(self, check, sample, present):
         cycle = sample.cycle
-        group.start_cycle = cycle
-        group.started = True
+        previous = check.run
+        frames = set()
+        firsts = []
         mfas_seen = set()
-        for member, port in enumerate(group.ports):
+        for member, port in enumerate(check.ports):
             block = sample.block(port)
+            stream = check.streams[member]
             if not (present >> port & 1 and sample.sof >> port & 1):
-                self.errors(f"{group.name} cycle {cycle}: port {port} does not start with the other members")
+                self.errors(f"{check.name} cycle {cycle}: port {port} does not start with an OH block")
+                firsts.append(None)
                 continue
             mfas_seen.add(mfas_of(block))
-            expected = group.expected[member]
-            positions = expected.positions_of(block)
-            positions = [p for p in positions if expected.sof[p]]
-            if not positions:
-                positions = expected.oh_positions(mfas_of(block))
-                self.errors(
-                    f"{group.name} cycle {cycle}: port {port} starts with OH block "
-                    f"0x{block:065x}, which member {member} was never sent"
-                )
-                group.corrupt += 1
-                if not positions:
-                    continue
-                group.position[member] = positions[0] + 1
+            candidates = stream.oh_frames(block)
+            if previous is not None and previous.next[member] is not None:
+                candidates = [f for f in candidates if f * stream.blocks_per_frame >= previous.next[member]]
+            if not candidates:
+                check.corrupt += 1
+                self.errors(f"{check.name} cycle {cycle}: port {port} starts with OH block 0x{block:065x}, "
+                            f"which member {member} was not sent after its last run")
+                firsts.append(None)
                 continue
-            group.position[member] = positions[0]
-        if len(mfas_seen) > 1:
-            self.errors(f"{group.name} cycle {cycle}: members start at different MFAS {sorted(mfas_seen)}")
-        group.start_mfas = min(mfas_seen) if mfas_seen else None
+            frames.add(candidates[0])
+            firsts.append(candidates[0])
+        if len(mfas_seen) > 1 or len(frames) > 1:
+            self.errors(f"{check.name} cycle {cycle}: members start at different MFAS {sorted(mfas_seen)}")
+        if not frames:
+            return False
+        frame = min(frames)
+        positions = [None if f is None else f * check.streams[m].blocks_per_frame for m, f in enumerate(firsts)]
+        check.runs.append(Run(start_cycle=cycle, start_frame=frame, start_mfas=min(mfas_seen), first=list(positions),
+                              next=list(positions), compared=[0] * len(check.ports), last_cycle=cycle))
+        check.last_exact = [None] * len(check.ports)
+        check.running = True
+        return True
 
-    def _compare(self, group, member, sample, port):
-        position = group.position[member]
+    def _compare(self, check, member, sample, port):
+        run = check.run
+        position = run.next[member]
         if position is None:
             return
-        expected = group.expected[member]
+        stream = check.streams[member]
         block = sample.block(port)
-        sof = bool(sample.sof >> port & 1)
-        err = bool(sample.err >> port & 1)
         cycle = sample.cycle
-        if position < len(expected.data) and block == expected.data[position]:
-            self._accept(group, member, position, sof, err, cycle, port)
-            group.position[member] = position + 1
+        if position >= len(stream):
+            self.errors(f"{check.name} cycle {cycle}: port {port} leaves more blocks than member {member} was sent")
+            run.next[member] = None
             return
-        if position >= len(expected.data):
-            self.errors(f"{group.name} cycle {cycle}: port {port} leaves more blocks than member {member} was sent")
-            group.position[member] = None
+        if stream.matches(position, block):
+            self._accept(check, member, position, sample, port)
             return
-        candidates = expected.positions_of(block)
-        later = [p for p in candidates if p > position]
-        earlier = [p for p in candidates if p < position]
-        if later:
-            found = later[0]
-            group.lost += found - position
-            self.errors(
-                f"{group.name} cycle {cycle}: port {port} lost {found - position} block(s) "
-                f"of member {member} from position {position}"
-            )
-            self._accept(group, member, found, sof, err, cycle, port)
-            group.position[member] = found + 1
-        elif earlier:
-            found = earlier[-1]
+        found = stream.find(block, position)
+        if found is not None and found > position:
+            check.lost += found - position
+            self.errors(f"{check.name} cycle {cycle}: port {port} lost {found - position} block(s) "
+                        f"of member {member} from position {position}")
+            self._accept(check, member, found, sample, port)
+        elif found is not None:
             if found == position - 1:
-                group.duplicated += 1
+                check.duplicated += 1
                 kind = "duplicated"
             else:
-                group.out_of_order += 1
+                check.out_of_order += 1
                 kind = "out of order"
-            self.errors(
-                f"{group.name} cycle {cycle}: port {port} block of position {found} is {kind}, "
-                f"position {position} of member {member} was expected"
-            )
+            self.errors(f"{check.name} cycle {cycle}: port {port} block of position {found} is {kind}, "
+                        f"position {position} of member {member} was expected")
         else:
-            group.corrupt += 1
-            flipped = (block ^ expected.data[position]).bit_count()
-            self.errors(
-                f"{group.name} cycle {cycle}: port {port} corrupt block at position {position} "
-                f"of member {member}, {flipped} of {BLOCK_BITS} bits differ"
-            )
-            group.position[member] = position + 1
-            group.compared[member] += 1
+            check.corrupt += 1
+            expected = stream.block(position)
+            flipped = ((block ^ expected) & ~stream.mask(position)).bit_count()
+            self.errors(f"{check.name} cycle {cycle}: port {port} corrupt block at position {position} "
+                        f"of member {member}, {flipped} of {BLOCK_BITS} bits differ")
+            run.next[member] = position + 1
+            run.compared[member] += 1
+            check.last_exact[member] = None
 
-    def _accept(self, group, member, position, sof, err, cycle, port):
-        expected = group.expected[member]
-        if sof != bool(expected.sof[position]) or err != expected.err_at(position):
-            group.flag_errors += 1
-            self.errors(
-                f"{group.name} cycle {cycle}: port {port} position {position} has sof {int(sof)} err {int(err)}, "
-                f"expected sof {int(bool(expected.sof[position]))} err {int(expected.err_at(position))}"
-            )
-        group.compared[member] += 1
-        if group.input_cycle is not None:
-            source = group.input_cycle(member, position)
-            if source is not None:
-                latency = cycle - source - group.dec_latency
-                if group.latency_max is None or latency > group.latency_max:
-                    group.latency_max = latency
-                if group.latency_min is None or latency < group.latency_min:
-                    group.latency_min = latency
-                if latency > LATENCY_MAX:
-                    group.latency_over += 1
-                    if group.latency_over == 1:
-                        self.errors(
-                            f"{group.name} cycle {cycle}: port {port} position {position} "
-                            f"left with latency {latency} cycles"
-                        )
+    def _accept(self, check, member, position, sample, port):
+        run = check.run
+        stream = check.streams[member]
+        cycle = sample.cycle
+        sof = bool(sample.sof >> port & 1)
+        err = bool(sample.err >> port & 1)
+        want_sof, want_err = stream.flags(position)
+        if sof != want_sof or err != want_err:
+            check.flag_errors += 1
+            self.errors(f"{check.name} cycle {cycle}: port {port} position {position} has sof {int(sof)} "
+                        f"err {int(err)}, expected sof {int(want_sof)} err {int(want_err)}")
+        check.errored_blocks += err
+        if position % stream.blocks_per_frame == 0 and check.last_exact[member] == position - 1:
+            check.wraps[member] += 1
+        check.last_exact[member] = position
+        run.next[member] = position + 1
+        run.compared[member] += 1
+        if check.input_cycle is None:
+            return
+        source = check.input_cycle(member, position)
+        if source is None:
+            return
+        latency = cycle - source - check.dec_latency
+        check.latency_min = latency if check.latency_min is None else min(check.latency_min, latency)
+        check.latency_max = latency if check.latency_max is None else max(check.latency_max, latency)
+        if latency > LATENCY_MAX:
+            check.latency_over += 1
+            if check.latency_over == 1:
+                self.errors(f"{check.name} cycle {cycle}: port {port} position {position} "
+                            f"left with latency {latency} cycles")
 
     # END OF TEST
-    def summary(self, group):
-        return (
-            f"{group.name}: started at cycle {group.start_cycle} MFAS {group.start_mfas}, "
-            f"compared {group.compared}, lost {group.lost}, duplicated {group.duplicated}, "
-            f"out of order {group.out_of_order}, corrupt {group.corrupt}, flag errors {group.flag_errors}, "
-            f"latency {group.latency_min}..{group.latency_max}"
-        )
+    def summary(self, check):
+        runs = "; ".join(
+            f"cycle {run.start_cycle} frame {run.start_frame} MFAS {run.start_mfas} compared {min(run.compared)}"
+            for run in check.runs) or "none"
+        return (f"{check.name}: runs [{runs}], compared {check.compared}, lost {check.lost}, "
+                f"duplicated {check.duplicated}, out of order {check.out_of_order}, corrupt {check.corrupt}, "
+                f"flag errors {check.flag_errors}, split cycles {check.split_cycles}, "
+                f"errored blocks {check.errored_blocks}, frame wraps {min(check.wraps) if check.wraps else 0}, "
+                f"latency {check.latency_min}..{check.latency_max}")
 
     def check_phase(self):
-        for group in self.retired + self.groups:
-            self.logger.info(self.summary(group))
-            if not group.started:
-                self.errors(f"{group.name}: no OH block ever left the member ports")
-            elif min(group.compared) < group.target_blocks:
-                self.errors(
-                    f"{group.name}: only {min(group.compared)} of {group.target_blocks} blocks compared per member"
-                )
-            if group.latency_over:
-                self.errors(f"{group.name}: {group.latency_over} blocks exceeded {LATENCY_MAX} cycles of latency")
+        for check in self.retired + self.groups:
+            self.logger.info(self.summary(check))
+            if not check.silent:
+                if not check.runs:
+                    self.errors(f"{check.name}: no OH block ever left the member ports")
+                elif not check.reached_target():
+                    self.errors(f"{check.name}: only {min(check.compared)} of {check.target_blocks} blocks "
+                                f"compared per member")
+            if check.latency_over:
+                self.errors(f"{check.name}: {check.latency_over} blocks exceeded {LATENCY_MAX} cycles of latency")
+        if self.stray_blocks:
+            self.logger.error(f"scoreboard: {self.stray_blocks} blocks left ports of no checked group")
         self.errors.dump(self.logger, "scoreboard")
         assert not self.errors, f"{len(self.errors)} scoreboard errors"
