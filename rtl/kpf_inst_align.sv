@@ -1,17 +1,21 @@
 // Instance alignment: per-slot FIFOs read in lockstep per group and routed to ports by member ID.
 module kpf_inst_align
   import kpf_pkg::*;
-(
+#(
+    parameter int unsigned SLICES     = NUM_SLICES,
+    parameter int unsigned FIFO_DEPTH = INST_FIFO_DEPTH,
+    parameter int unsigned LAG_MAX    = INST_LAG_MAX
+) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
     input  kpf_grp_cfg_t     [NUM_GROUPS-1:0] grp_cfg_i,
-    input  kpf_slice_cfg_t   [NUM_SLICES-1:0] slice_cfg_i,
-    input  kpf_blk_t         [NUM_SLICES-1:0] blk_i,
-    input  kpf_oh_tag_t      [NUM_SLICES-1:0] tag_i,
-    output kpf_blk_t         [NUM_SLICES-1:0] blk_o,
+    input  kpf_slice_cfg_t   [    SLICES-1:0] slice_cfg_i,
+    input  kpf_blk_t         [    SLICES-1:0] blk_i,
+    input  kpf_oh_tag_t      [    SLICES-1:0] tag_i,
+    output kpf_blk_t         [    SLICES-1:0] blk_o,
     output kpf_inst_status_t [NUM_GROUPS-1:0] status_o,
     output kpf_inst_event_t  [NUM_GROUPS-1:0] event_o,
-    output kpf_port_event_t  [NUM_SLICES-1:0] port_event_o
+    output kpf_port_event_t  [    SLICES-1:0] port_event_o
 );
 
   `include "kpf_assert.svh"
@@ -19,86 +23,133 @@ module kpf_inst_align
   localparam int unsigned ENTRY_W = BLK_W + 2;  // data, sof, err
   localparam int unsigned MID_IDX_W = SLICE_IDX_W;
   localparam int unsigned INST_W = 4;
-  localparam int unsigned LAG_W = $clog2(INST_LAG_MAX + 2);
-  localparam int unsigned FIFO_COUNT_W = $clog2(INST_FIFO_DEPTH + 2);
-  localparam logic [LAG_W-1:0] LAG_OVER = LAG_W'(INST_LAG_MAX + 1);
+  localparam int unsigned LAG_W = $clog2(LAG_MAX + 2);
+  localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH + 2);
+  localparam logic [LAG_W-1:0] LAG_OVER = LAG_W'(LAG_MAX + 1);
 
   typedef logic [ENTRY_W-1:0] entry_t;
+  typedef logic [NUM_GROUPS-1:0] group_set_t;
 
-  // GROUP SHAPE
-  logic [NUM_GROUPS-1:0][INST_W-1:0] grp_inst;
-  logic [NUM_GROUPS-1:0][NUM_SLICES-1:0] grp_member;
+  // SHAPE DECODE
+  // The configuration of an enabled group never changes, so its shape is
+  // decoded into registers. The slot logic then sees only these registers.
+  logic       [    SLICES-1:0]                  slot_member_d;
+  group_set_t [    SLICES-1:0]                  slot_hot_d;
+  logic       [    SLICES-1:0][      GID_W-1:0] slot_gid_d;
+  logic       [    SLICES-1:0][     INST_W-1:0] slot_inst_d;
+  logic       [    SLICES-1:0][SLICE_IDX_W-1:0] slot_base_d;
+  logic       [NUM_GROUPS-1:0][     INST_W-1:0] grp_inst_d;
+  logic       [NUM_GROUPS-1:0][     SLICES-1:0] grp_member_d;
+  logic       [NUM_GROUPS-1:0][     SLICES-1:0] grp_first_d;
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      grp_inst[g] = INST_W'(grp_cfg_i[g].nphy << grp_cfg_i[g].kind);
-      for (int s = 0; s < NUM_SLICES; s++) begin
-        grp_member[g][s] = grp_cfg_i[g].en && slice_cfg_i[s].en &&
-            (slice_cfg_i[s].group == GROUP_IDX_W'(g)) && (s >= int'(grp_cfg_i[g].base)) &&
-            (s < int'(grp_cfg_i[g].base) + int'(grp_inst[g]));
+      grp_inst_d[g] = INST_W'(grp_cfg_i[g].nphy << grp_cfg_i[g].kind);
+      for (int s = 0; s < SLICES; s++) begin
+        grp_first_d[g][s] = (int'(grp_cfg_i[g].base) == s);
+      end
+    end
+    for (int s = 0; s < SLICES; s++) begin
+      slot_gid_d[s] = grp_cfg_i[slice_cfg_i[s].group].gid;
+      slot_inst_d[s] = grp_inst_d[slice_cfg_i[s].group];
+      slot_base_d[s] = grp_cfg_i[slice_cfg_i[s].group].base;
+      slot_member_d[s] = slice_cfg_i[s].en && grp_cfg_i[slice_cfg_i[s].group].en &&
+          (s >= int'(slot_base_d[s])) && (s < int'(slot_base_d[s]) + int'(slot_inst_d[s]));
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        slot_hot_d[s][g]   = slot_member_d[s] && (slice_cfg_i[s].group == GROUP_IDX_W'(g));
+        grp_member_d[g][s] = slot_hot_d[s][g];
       end
     end
   end
 
-  // SLOT VIEW OF ITS GROUP
-  logic [NUM_SLICES-1:0] slot_member;
-  logic [NUM_SLICES-1:0][GROUP_IDX_W-1:0] slot_group;
-  logic [NUM_SLICES-1:0][GID_W-1:0] slot_gid;
-  logic [NUM_SLICES-1:0][INST_W-1:0] slot_inst;
-  logic [NUM_SLICES-1:0][SLICE_IDX_W-1:0] slot_base;
+  // SHAPE REGISTERS
+  logic       [    SLICES-1:0]                  slot_member_q;
+  group_set_t [    SLICES-1:0]                  slot_hot_q;  // one-hot group of a member slot
+  logic       [    SLICES-1:0][      GID_W-1:0] slot_gid_q;
+  logic       [    SLICES-1:0][     INST_W-1:0] slot_inst_q;
+  logic       [    SLICES-1:0][SLICE_IDX_W-1:0] slot_base_q;
+  logic       [NUM_GROUPS-1:0][     INST_W-1:0] grp_inst_q;
+  logic       [NUM_GROUPS-1:0][     SLICES-1:0] grp_member_q;
+  logic       [NUM_GROUPS-1:0][     SLICES-1:0] grp_first_q;  // slot BASE
+  group_set_t                                   grp_live_q;  // has a member slot
 
-  always_comb begin
-    for (int s = 0; s < NUM_SLICES; s++) begin
-      slot_member[s] = 1'b0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_member_q <= '0;
+      slot_hot_q    <= '0;
+      slot_gid_q    <= '0;
+      slot_inst_q   <= '0;
+      slot_base_q   <= '0;
+      grp_inst_q    <= '0;
+      grp_member_q  <= '0;
+      grp_first_q   <= '0;
+      grp_live_q    <= '0;
+    end else begin
+      slot_member_q <= slot_member_d;
+      slot_hot_q    <= slot_hot_d;
+      slot_gid_q    <= slot_gid_d;
+      slot_inst_q   <= slot_inst_d;
+      slot_base_q   <= slot_base_d;
+      grp_inst_q    <= grp_inst_d;
+      grp_member_q  <= grp_member_d;
+      grp_first_q   <= grp_first_d;
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        slot_member[s] |= grp_member[g][s];
+        grp_live_q[g] <= |grp_member_d[g];
       end
-      slot_group[s] = slice_cfg_i[s].group;
-      slot_gid[s]   = grp_cfg_i[slot_group[s]].gid;
-      slot_inst[s]  = grp_inst[slot_group[s]];
-      slot_base[s]  = grp_cfg_i[slot_group[s]].base;
     end
   end
 
   // GROUP OUTPUTS
-  kpf_grp_state_e [NUM_GROUPS-1:0] grp_state;
-  logic [NUM_GROUPS-1:0][MFAS_W-1:0] grp_target;
-  logic [NUM_GROUPS-1:0] grp_arm;
-  logic [NUM_GROUPS-1:0] grp_abort;
-  logic [NUM_GROUPS-1:0] grp_read;
+  kpf_grp_state_e [NUM_GROUPS-1:0]                   grp_state;
+  logic           [NUM_GROUPS-1:0][      MFAS_W-1:0] grp_target;
+  group_set_t                                        grp_en;
+  group_set_t                                        grp_filling;
+  group_set_t                                        grp_running;
+  group_set_t                                        grp_arm;
+  group_set_t                                        grp_read;
+  group_set_t                                        grp_deliver;
+  group_set_t                                        grp_flush_next;
 
   // SLOT SIGNALS
-  logic [NUM_SLICES-1:0] alive_q;
-  logic [NUM_SLICES-1:0] id_ok_q;
-  logic [NUM_SLICES-1:0][NUM_SLICES-1:0] mid_hot_q;
-  logic [NUM_SLICES-1:0][MID_IDX_W-1:0] mid_a_q;
-  logic [NUM_SLICES-1:0][MID_IDX_W-1:0] mid_b_q;
-  logic [NUM_SLICES-1:0][MID_IDX_W-1:0] ref_mid_q;
-  logic [NUM_SLICES-1:0] lost;
-  logic [NUM_SLICES-1:0] id_bad;
-  logic [NUM_SLICES-1:0] started_q;
-  logic [NUM_SLICES-1:0][LAG_W-1:0] lag_q;
-  logic [NUM_SLICES-1:0] lag_over;
-  logic [NUM_SLICES-1:0] start;
-  logic [NUM_SLICES-1:0] push_raw;
-  logic [NUM_SLICES-1:0] push;
-  logic [NUM_SLICES-1:0] pop;
-  logic [NUM_SLICES-1:0] flush;
-  logic [NUM_SLICES-1:0] hold;
-  logic [NUM_SLICES-1:0] full;
-  entry_t [NUM_SLICES-1:0] head;
-  logic [NUM_SLICES-1:0][FIFO_COUNT_W-1:0] fifo_count;
+  logic           [    SLICES-1:0]                   alive_q;
+  logic           [    SLICES-1:0]                   id_ok_q;
+  logic           [    SLICES-1:0][      SLICES-1:0] mid_hot_q;
+  logic           [    SLICES-1:0][   MID_IDX_W-1:0] mid_a_q;
+  logic           [    SLICES-1:0][   MID_IDX_W-1:0] mid_b_q;
+  logic           [    SLICES-1:0][   MID_IDX_W-1:0] ref_mid_q;
+  logic           [    SLICES-1:0]                   lost;
+  logic           [    SLICES-1:0]                   id_bad;
+  logic           [    SLICES-1:0]                   started_q;
+  logic           [    SLICES-1:0][       LAG_W-1:0] lag_q;
+  logic           [    SLICES-1:0]                   lag_over;
+  logic           [    SLICES-1:0]                   start;
+  logic           [    SLICES-1:0]                   push_raw;
+  logic           [    SLICES-1:0]                   push;
+  logic           [    SLICES-1:0]                   pop;
+  logic           [    SLICES-1:0]                   flush_q;
+  logic           [    SLICES-1:0]                   hold;
+  logic           [    SLICES-1:0]                   full;
+  entry_t         [    SLICES-1:0]                   head;
+  logic           [    SLICES-1:0][FIFO_COUNT_W-1:0] fifo_count;
 
-  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slot
-    kpf_grp_state_e state;
-    logic abort;
+  for (genvar s = 0; s < SLICES; s++) begin : g_slot
     logic filling;
     logic running;
+    logic flush_next;
+    logic [MFAS_W-1:0] target;
 
-    assign state   = grp_state[slot_group[s]];
-    assign abort   = grp_abort[slot_group[s]];
-    assign filling = slot_member[s] && (state == GRP_FILL);
-    assign running = slot_member[s] && (state == GRP_RUN);
+    assign filling = |(slot_hot_q[s] & grp_filling);
+    assign running = |(slot_hot_q[s] & grp_running);
+    assign flush_next = !slot_member_q[s] || |(slot_hot_q[s] & grp_flush_next);
+
+    always_comb begin
+      target = '0;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (slot_hot_q[s][g]) begin
+          target |= grp_target[g];
+        end
+      end
+    end
 
     // MEMBER CHECK, FIRST STAGE
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -110,8 +161,8 @@ module kpf_inst_align
         mid_b_q[s]   <= '0;
       end else begin
         alive_q[s]   <= tag_i[s].in_frame && tag_i[s].in_mf && tag_i[s].ids_valid;
-        id_ok_q[s]   <= (tag_i[s].mid < MID_W'(slot_inst[s])) && (tag_i[s].gid == slot_gid[s]);
-        mid_hot_q[s] <= NUM_SLICES'(1) << tag_i[s].mid[MID_IDX_W-1:0];
+        id_ok_q[s]   <= (tag_i[s].mid < MID_W'(slot_inst_q[s])) && (tag_i[s].gid == slot_gid_q[s]);
+        mid_hot_q[s] <= SLICES'(1) << tag_i[s].mid[MID_IDX_W-1:0];
         mid_a_q[s]   <= tag_i[s].mid[MID_IDX_W-1:0];
         mid_b_q[s]   <= mid_a_q[s];
       end
@@ -120,27 +171,31 @@ module kpf_inst_align
     // MEMBER FAULTS
     assign lost[s] = !tag_i[s].in_frame || !tag_i[s].in_mf || tag_i[s].teardown;
     assign id_bad[s] = tag_i[s].ids_valid &&
-        ((tag_i[s].mid != MID_W'(ref_mid_q[s])) || (tag_i[s].gid != slot_gid[s]));
+        ((tag_i[s].mid != MID_W'(ref_mid_q[s])) || (tag_i[s].gid != slot_gid_q[s]));
 
     // FILL
+    // An abort does not stop the slot FIFOs. They are flushed in the next
+    // cycle, when the group is back in WAIT, and only a push into a full FIFO
+    // is held back, to keep its order intact until then.
     assign start[s] = filling && !started_q[s] && blk_i[s].valid && blk_i[s].sof &&
-        (tag_i[s].mfas == grp_target[slot_group[s]]);
+        (tag_i[s].mfas == target);
     assign push_raw[s] = blk_i[s].valid && (running || (filling && (started_q[s] || start[s])));
-    assign push[s] = push_raw[s] && !abort;
-    assign pop[s] = slot_member[s] && grp_read[slot_group[s]];
-    assign flush[s] = !slot_member[s] || (state == GRP_WAIT) || (state == GRP_ARM) || abort;
+    assign pop[s] = |(slot_hot_q[s] & grp_read);
+    assign push[s] = push_raw[s] && !(full[s] && !pop[s]);
     assign lag_over[s] = (lag_q[s] == LAG_OVER);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
+        flush_q[s]   <= 1'b1;
         ref_mid_q[s] <= '0;
         started_q[s] <= 1'b0;
         lag_q[s]     <= '0;
       end else begin
-        if (slot_member[s] && grp_arm[slot_group[s]]) begin
+        flush_q[s] <= flush_next;
+        if (|(slot_hot_q[s] & grp_arm)) begin
           ref_mid_q[s] <= mid_b_q[s];
         end
-        if (flush[s]) begin
+        if (flush_q[s]) begin
           started_q[s] <= 1'b0;
           lag_q[s]     <= '0;
         end else begin
@@ -154,15 +209,15 @@ module kpf_inst_align
 
     // SLOT FIFO
     kpf_inst_align_fifo #(
-        .DEPTH(INST_FIFO_DEPTH),
+        .DEPTH(FIFO_DEPTH),
         .WIDTH(ENTRY_W)
     ) u_fifo (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .flush_i(flush[s]),
-        .push_i (push[s] && !flush[s]),
+        .flush_i(flush_q[s]),
+        .push_i (push[s] && !flush_q[s]),
         .wdata_i({blk_i[s].sof, blk_i[s].err, blk_i[s].data}),
-        .pop_i  (pop[s] && !flush[s]),
+        .pop_i  (pop[s] && !flush_q[s]),
         .rdata_o(head[s]),
         .valid_o(hold[s]),
         .full_o (full[s]),
@@ -172,13 +227,32 @@ module kpf_inst_align
 
   // GROUPS
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_grp
-    kpf_inst_align_grp u_grp (
+    logic [MFAS_W-1:0] first_mfas;
+
+    always_comb begin
+      first_mfas = '0;
+      for (int s = 0; s < SLICES; s++) begin
+        if (grp_first_q[g][s]) begin
+          first_mfas |= tag_i[s].mfas;
+        end
+      end
+    end
+
+    // The group starts once its decoded shape is in place. A disable takes
+    // effect at once.
+    assign grp_en[g] = grp_cfg_i[g].en && grp_live_q[g];
+    assign grp_filling[g] = (grp_state[g] == GRP_FILL);
+    assign grp_running[g] = (grp_state[g] == GRP_RUN);
+
+    kpf_inst_align_grp #(
+        .SLICES(SLICES)
+    ) u_grp (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .en_i        (grp_cfg_i[g].en),
-        .member_i    (grp_member[g]),
-        .inst_count_i(grp_inst[g]),
-        .first_mfas_i(tag_i[grp_cfg_i[g].base].mfas),
+        .en_i        (grp_en[g]),
+        .member_i    (grp_member_q[g]),
+        .inst_count_i(grp_inst_q[g]),
+        .first_mfas_i(first_mfas),
         .alive_i     (alive_q),
         .id_ok_i     (id_ok_q),
         .mid_hot_i   (mid_hot_q),
@@ -192,8 +266,9 @@ module kpf_inst_align
         .state_o     (grp_state[g]),
         .target_o    (grp_target[g]),
         .arm_o       (grp_arm[g]),
-        .abort_o     (grp_abort[g]),
         .read_o      (grp_read[g]),
+        .deliver_o   (grp_deliver[g]),
+        .flush_next_o(grp_flush_next[g]),
         .status_o    (status_o[g]),
         .event_o     (event_o[g])
     );
@@ -202,32 +277,31 @@ module kpf_inst_align
   // PORT ROUTING
   // Port BASE + j reads the slot whose member ID is j. The select is a
   // register of the member IDs taken at ARM, so it is settled before FILL.
-  logic [NUM_SLICES-1:0][NUM_SLICES-1:0] port_sel_q;
-  kpf_blk_t [NUM_SLICES-1:0] port_blk_q;
+  logic     [SLICES-1:0][SLICES-1:0] port_sel_q;
+  kpf_blk_t [SLICES-1:0]             port_blk_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       port_sel_q <= '0;
     end else begin
-      for (int p = 0; p < NUM_SLICES; p++) begin
-        for (int s = 0; s < NUM_SLICES; s++) begin
-          port_sel_q[p][s] <= slot_member[s] && slot_member[p] &&
-              (slot_group[s] == slot_group[p]) &&
-              (SLICE_IDX_W'(slot_base[s] + ref_mid_q[s]) == SLICE_IDX_W'(p));
+      for (int p = 0; p < SLICES; p++) begin
+        for (int s = 0; s < SLICES; s++) begin
+          port_sel_q[p][s] <= |(slot_hot_q[s] & slot_hot_q[p]) &&
+              (SLICE_IDX_W'(slot_base_q[s] + ref_mid_q[s]) == SLICE_IDX_W'(p));
         end
       end
     end
   end
 
-  for (genvar p = 0; p < NUM_SLICES; p++) begin : g_port
+  for (genvar p = 0; p < SLICES; p++) begin : g_port
     logic   leave;
     entry_t leave_entry;
 
-    assign leave = slot_member[p] && grp_read[slot_group[p]];
+    assign leave = |(slot_hot_q[p] & grp_deliver);
 
     always_comb begin
       leave_entry = '0;
-      for (int s = 0; s < NUM_SLICES; s++) begin
+      for (int s = 0; s < SLICES; s++) begin
         if (port_sel_q[p][s]) begin
           leave_entry |= head[s];
         end
@@ -253,20 +327,25 @@ module kpf_inst_align
     `KPF_ASSERT(a_port_one_source, leave |-> $onehot(port_sel_q[p]))
   end
 
+  // CHECKS
+  for (genvar s = 0; s < SLICES; s++) begin : g_shape_check
+    `KPF_ASSERT(a_slot_one_group, $onehot0(slot_hot_q[s]) && (slot_member_q[s] == |slot_hot_q[s]))
+  end
+
 `ifndef SYNTHESIS
   // ORDER CHECKS
   // Blocks written to and read from each slot FIFO since its last flush. The
   // difference is the FIFO fill, and every slot of a reading group holds one.
-  logic [NUM_SLICES-1:0][31:0] written_q;
-  logic [NUM_SLICES-1:0][31:0] read_q;
+  logic [SLICES-1:0][31:0] written_q;
+  logic [SLICES-1:0][31:0] read_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       written_q <= '0;
       read_q    <= '0;
     end else begin
-      for (int s = 0; s < NUM_SLICES; s++) begin
-        if (flush[s]) begin
+      for (int s = 0; s < SLICES; s++) begin
+        if (flush_q[s]) begin
           written_q[s] <= '0;
           read_q[s]    <= '0;
         end else begin
@@ -277,19 +356,17 @@ module kpf_inst_align
     end
   end
 
-  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_order
+  for (genvar s = 0; s < SLICES; s++) begin : g_order
     `KPF_ASSERT(a_fill_matches_count, written_q[s] - read_q[s] == 32'(fifo_count[s]))
     `KPF_ASSERT(a_read_not_ahead, read_q[s] <= written_q[s])
-    `KPF_ASSERT(a_pop_holds, pop[s] && !flush[s] |-> hold[s])
-    `KPF_ASSERT(a_no_fifo_overflow, !(push[s] && !pop[s] && full[s] && !flush[s]))
+    `KPF_ASSERT(a_pop_holds, pop[s] && !flush_q[s] |-> hold[s])
+    `KPF_ASSERT(a_no_fifo_overflow, !(push[s] && !pop[s] && full[s] && !flush_q[s]))
   end
 
   // Slots of a group read together, so they have read the same number of blocks.
-  for (genvar s = 1; s < NUM_SLICES; s++) begin : g_lockstep
+  for (genvar s = 1; s < SLICES; s++) begin : g_lockstep
     `KPF_ASSERT(a_lockstep,
-                slot_member[s] && slot_member[s-1] &&
-                (slot_group[s] == slot_group[s-1]) &&
-                (grp_state[slot_group[s]] == GRP_RUN) |-> read_q[s] == read_q[s-1])
+                |(slot_hot_q[s] & slot_hot_q[s-1] & grp_running) |-> read_q[s] == read_q[s-1])
   end
 `endif
 

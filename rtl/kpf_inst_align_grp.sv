@@ -1,31 +1,34 @@
 // Instance alignment state of one group: member check, target MFAS, fill, lockstep read and aborts.
 module kpf_inst_align_grp
   import kpf_pkg::*;
-(
+#(
+    parameter int unsigned SLICES = NUM_SLICES
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic en_i,
-    input logic [NUM_SLICES-1:0] member_i,
+    input logic [SLICES-1:0] member_i,
     input logic [3:0] inst_count_i,  // I, 1 to 8
     input logic [MFAS_W-1:0] first_mfas_i,  // live MFAS tag of slot BASE
     // Member check, one register after the tags
-    input logic [NUM_SLICES-1:0] alive_i,
-    input logic [NUM_SLICES-1:0] id_ok_i,
-    input logic [NUM_SLICES-1:0][NUM_SLICES-1:0] mid_hot_i,
+    input logic [SLICES-1:0] alive_i,
+    input logic [SLICES-1:0] id_ok_i,
+    input logic [SLICES-1:0][SLICES-1:0] mid_hot_i,
     // Live member faults
-    input logic [NUM_SLICES-1:0] lost_i,
-    input logic [NUM_SLICES-1:0] id_bad_i,
+    input logic [SLICES-1:0] lost_i,
+    input logic [SLICES-1:0] id_bad_i,
     // Slot FIFOs
-    input logic [NUM_SLICES-1:0] started_i,
-    input logic [NUM_SLICES-1:0] lag_over_i,
-    input logic [NUM_SLICES-1:0] hold_i,
-    input logic [NUM_SLICES-1:0] full_i,
-    input logic [NUM_SLICES-1:0] push_i,  // before the abort
+    input logic [SLICES-1:0] started_i,
+    input logic [SLICES-1:0] lag_over_i,
+    input logic [SLICES-1:0] hold_i,
+    input logic [SLICES-1:0] full_i,
+    input logic [SLICES-1:0] push_i,  // offered, before the full check
     output kpf_grp_state_e state_o,
     output logic [MFAS_W-1:0] target_o,
     output logic arm_o,  // WAIT to ARM, take the member IDs
-    output logic abort_o,  // flush and stop in this cycle
-    output logic read_o,
+    output logic read_o,  // pop every member slot
+    output logic deliver_o,  // present the popped blocks, unless the group stops
+    output logic flush_next_o,  // the slots flush in the next cycle
     output kpf_inst_status_t status_o,
     output kpf_inst_event_t event_o
 );
@@ -49,8 +52,8 @@ module kpf_inst_align_grp
   // Every member has a MID below I, and together they cover 0 to I - 1, so
   // the MIDs are all different.
   logic any_member;
-  logic [NUM_SLICES-1:0] mid_seen;
-  logic [NUM_SLICES-1:0] mid_needed;
+  logic [SLICES-1:0] mid_seen;
+  logic [SLICES-1:0] mid_needed;
   logic all_alive_d;
   logic ids_ok_d;
 
@@ -58,12 +61,12 @@ module kpf_inst_align_grp
 
   always_comb begin
     mid_seen = '0;
-    for (int s = 0; s < NUM_SLICES; s++) begin
+    for (int s = 0; s < SLICES; s++) begin
       if (member_i[s]) begin
         mid_seen |= mid_hot_i[s];
       end
     end
-    for (int j = 0; j < NUM_SLICES; j++) begin
+    for (int j = 0; j < SLICES; j++) begin
       mid_needed[j] = (j < int'(inst_count_i));
     end
   end
@@ -172,8 +175,11 @@ module kpf_inst_align_grp
   assign state_o  = state_q;
   assign target_o = target_q;
   assign arm_o    = en_i && (state_q == GRP_WAIT) && (state_d == GRP_ARM);
-  assign abort_o  = abort;
-  assign read_o   = en_i && read_raw && !abort;
+  assign read_o   = read_raw;
+  assign deliver_o = en_i && read_raw && !abort;
+
+  // The slot flush is a register, set from the state that follows this cycle
+  assign flush_next_o = !en_i || (state_d == GRP_WAIT) || (state_d == GRP_ARM);
 
   always_comb begin
     status_o            = '0;
