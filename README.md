@@ -143,9 +143,9 @@ reduced size sets.
 | Latency, lane input to block output, excluding the decoder port | at most 64 cycles | 23 to 25 cycles | `make test` (test_bringup_100g, test_lane_side) |
 | Lock time after the last lane turns valid, m = 4 | four marker periods (693 cycles) | 647 to 656 cycles | `make test` (test_bringup_100g, test_lane_side) |
 | Blocks lost or duplicated at full load, every PHY kind | none | none | `make test` (test_full_load) |
-| Cells, registers, macros (full size, slow corner) | | 458,689 cells, 95,009 registers, 193 fakeregfile_128x64 | `make synth` |
-| Setup slack at 450 MHz (2222 ps), layout estimate | at least 0 | +34 ps | `make synth` |
-| Setup slack at 450 MHz, ideal clock, worst unit | at least 0 | -77.9 ps in kpf_inst_align, 11 endpoints | `make synth` |
+| Cells, registers, macros (full size, slow corner) | | 458,053 cells, 95,313 registers, 193 fakeregfile_128x64 | `make synth` |
+| Setup slack at 450 MHz (2222 ps), layout estimate | at least 0 | +22.9 ps | `make synth` |
+| Setup slack at 450 MHz, ideal clock, worst unit | at least 0 | +26.8 ps in kpf_csr, +152.6 ps in kpf_inst_align | `make synth` |
 | Line and branch coverage | 90% each | 99.6% lines, 97.7% branches | `make coverage coverage-check` |
 | Proofs at small sizes | deskew release, lane map permutation, instance FIFO order | all proven, depths in formal/ | `make formal` |
 | Mutants | every one killed or proven equivalent, at most two waived | 29 of 30 killed, M19 proven equivalent, none waived | `make mutants` |
@@ -153,12 +153,10 @@ reduced size sets.
 
 ## Known issues
 
-- The path from the group configuration to the slot FIFO pointers in
-  kpf_inst_align misses 450 MHz by 77.9 ps on the ideal-clock figure of
-  `make synth` (11 endpoints). The layout estimate meets the clock with
-  34 ps to spare. Two attempts were made on this path. Registering the group
-  shape made it worse and was reverted, and stepping the FIFO pointers ahead
-  of their enables brought it to the figure above.
+- Mutant M06 of mutants/table.csv names a line of kpf_inst_align that is
+  gone, because the port select now compares the registered one-hot groups
+  of two slots. `make mutants` fails on that row until the mutant is drawn
+  again, so the mutant figure above is from before that change.
 - The read-side alignment alarm of kpf_lane_deskew has not been raised by any
   test. We believe it cannot be reached from the ports, because a locked lane
   tags markers at its predicted positions and a loss of lock tears the PHY
