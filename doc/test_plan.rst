@@ -371,14 +371,14 @@ below are after the exclusions.
      - 178/178
      - 100.0
    * - ``kpf_inst_align.sv``
-     - 78/78
+     - 110/110
      - 100.0
-     - 208/208
+     - 286/286
      - 100.0
    * - ``kpf_inst_align_fifo.sv``
-     - 57/57
+     - 60/60
      - 100.0
-     - 144/144
+     - 152/152
      - 100.0
    * - ``kpf_inst_align_grp.sv``
      - 69/69
@@ -391,7 +391,7 @@ below are after the exclusions.
      - 94/97
      - 96.9
    * - ``kpf_lane_deskew_fifo.sv``
-     - 97/97
+     - 99/99
      - 100.0
      - 28/28
      - 100.0
@@ -426,9 +426,9 @@ below are after the exclusions.
      - 0/0
      - -
    * - Total
-     - 1698/1704
-     - 99.6
-     - 3281/3359
+     - 1735/1741
+     - 99.7
+     - 3367/3445
      - 97.7
 
 All 175 bins of the cover points were hit. One more bin, the alignment alarm

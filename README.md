@@ -146,7 +146,7 @@ reduced size sets.
 | Cells, registers, macros (full size, slow corner) | | 458,053 cells, 95,313 registers, 193 fakeregfile_128x64 | `make synth` |
 | Setup slack at 450 MHz (2222 ps), layout estimate | at least 0 | +22.9 ps | `make synth` |
 | Setup slack at 450 MHz, ideal clock, worst unit | at least 0 | +26.8 ps in kpf_csr, +152.6 ps in kpf_inst_align | `make synth` |
-| Line and branch coverage | 90% each | 99.6% lines, 97.7% branches | `make coverage coverage-check` |
+| Line and branch coverage | 90% each | 99.7% lines, 97.7% branches | `make coverage coverage-check` |
 | Proofs at small sizes | deskew release, lane map permutation, instance FIFO order | all proven, depths in formal/ | `make formal` |
 | Mutants | every one killed or proven equivalent, at most two waived | 29 of 30 killed, M19 proven equivalent, none waived | `make mutants` |
 | Layout at 450 MHz, WC and BC corners | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | 9 of 10 units pass, worst setup +35.3 ps (kpf_csr, WC), worst hold +5.1 ps (kpf_oh_extract, BC), kpf_inst_align not run | `make pnr` |
