@@ -216,6 +216,9 @@ def draw(existing, count):
     used = Counter(row["operator"] for row in existing)
     per_class = (len(existing) + count + 1) // 2
     per_unit = max(PER_UNIT, -(-(len(existing) + count) // len(UNITS)))
+    # A row whose line is gone leaves the table, so new rows are numbered
+    # after the highest number ever drawn, never by the row count.
+    first_id = max((int(row["id"][1:]) for row in existing), default=0) + 1
     rows = []
 
     for key in shuffled(sorted(pool)):
@@ -236,7 +239,7 @@ def draw(existing, count):
         operator, new = min(faults, key=lambda item: used[item[0]])
         _, control_test, data_test = UNITS[unit]
         rows.append({
-            "id": f"M{len(existing) + len(rows) + 1:02d}",
+            "id": f"M{first_id + len(rows):02d}",
             "unit": unit,
             "file": name,
             "line": number,
