@@ -97,7 +97,7 @@ module kpf_oh_extract
   always_comb begin
     in_frame_d = in_frame_q;
     faw_run_d  = faw_run_q;
-    if (teardown2_q) begin
+    if (!enable || teardown2_q) begin
       in_frame_d = 1'b0;
       faw_run_d  = '0;
     end else if (in_frame_q) begin
@@ -203,15 +203,33 @@ module kpf_oh_extract
     if (!in_frame_d && (in_frame_q || teardown2_q)) begin
       ids_valid_d = 1'b0;
     end
+    if (!enable) begin
+      cap_valid_d = 1'b0;
+      ids_valid_d = 1'b0;
+      cap_mfas_d  = '0;
+      cap_gid_d   = '0;
+      cap_mid_d   = '0;
+      cap_rsvd_d  = '0;
+    end
   end
 
   // FRAME TIMER
-  logic [PERIOD_W-1:0] period_m6_q;  // P - 6
+  logic [PERIOD_W-1:0] period_m6_q, period_m6_d;  // P - 6
   logic [PERIOD_W-1:0] timer_q, timer_d;
   logic tick;
 
+  assign period_m6_d = PERIOD_W'({slice_cfg_i.m, slice_cfg_i.m}) + PERIOD_W'(MARKER_SYMS - SYMS_PER_WORD);
   assign tick = (timer_q >= period_m6_q);
-  assign timer_d = tick ? (timer_q - period_m6_q) : (timer_q + SYMS_PER_CYCLE);
+
+  always_comb begin
+    if (!enable) begin
+      timer_d = '0;
+    end else if (tick) begin
+      timer_d = timer_q - period_m6_q;
+    end else begin
+      timer_d = timer_q + SYMS_PER_CYCLE;
+    end
+  end
 
   // DEFECTS
   logic [TICK_W-1:0] frame_ticks_q, frame_ticks_d;
@@ -240,6 +258,12 @@ module kpf_oh_extract
     if (mf_ticks_d == TICK_W'(DEFECT_TICKS)) begin
       lom_d = !in_mf_d;
     end
+    if (!enable) begin
+      frame_ticks_d = '0;
+      mf_ticks_d    = '0;
+      lof_d         = 1'b0;
+      lom_d         = 1'b0;
+    end
   end
 
   // STATE REGISTERS
@@ -264,26 +288,6 @@ module kpf_oh_extract
       mf_ticks_q    <= '0;
       lof_q         <= 1'b0;
       lom_q         <= 1'b0;
-    end else if (!enable) begin
-      in_frame_q <= 1'b0;
-      faw_run_q <= '0;
-      in_mf_q <= 1'b0;
-      exp_mfas_q <= '0;
-      prev_mfas_q <= '0;
-      prev_good_q <= 1'b0;
-      mfas_run_q <= '0;
-      cap_valid_q <= 1'b0;
-      ids_valid_q <= 1'b0;
-      cap_mfas_q <= '0;
-      cap_gid_q <= '0;
-      cap_mid_q <= '0;
-      cap_rsvd_q <= '0;
-      period_m6_q   <= PERIOD_W'({slice_cfg_i.m, slice_cfg_i.m}) + PERIOD_W'(MARKER_SYMS - SYMS_PER_WORD);
-      timer_q <= '0;
-      frame_ticks_q <= '0;
-      mf_ticks_q <= '0;
-      lof_q <= 1'b0;
-      lom_q <= 1'b0;
     end else begin
       in_frame_q <= in_frame_d;
       faw_run_q <= faw_run_d;
@@ -298,7 +302,7 @@ module kpf_oh_extract
       cap_gid_q <= cap_gid_d;
       cap_mid_q <= cap_mid_d;
       cap_rsvd_q <= cap_rsvd_d;
-      period_m6_q   <= PERIOD_W'({slice_cfg_i.m, slice_cfg_i.m}) + PERIOD_W'(MARKER_SYMS - SYMS_PER_WORD);
+      period_m6_q <= period_m6_d;
       timer_q <= timer_d;
       frame_ticks_q <= frame_ticks_d;
       mf_ticks_q <= mf_ticks_d;
