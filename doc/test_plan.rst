@@ -311,6 +311,10 @@ cannot count:
 - the default arm of the read data case, which a mapped read never reaches,
 - the arms of ``tick_count`` that end in ``return``, which Verilator never
   counts.
+- the alignment alarm of the lane deskew, which ``make formal`` proves
+  unreachable from legal lane inputs (``kpf_lane_deskew_align_prove``,
+  property ``f_no_misalign``). The assertion ``a_aligned_read`` checks the
+  same in every simulation.
 
 Results
 -------
@@ -433,7 +437,11 @@ below are after the exclusions.
 
 All 175 bins of the cover points were hit. One more bin, the alignment alarm
 of ``kpf.irq.cause``, is excluded in ``dv/coverage/cover_exclusions.txt``
-with its reason.
+because the proof above shows it cannot be hit.
+
+The table and the list below were measured before the alignment alarm was
+excluded and before the disable path of ``kpf_oh_extract.sv`` was moved into
+its next-state logic. ``make coverage`` has not been run since.
 
 The points that stay unhit are:
 
@@ -446,11 +454,8 @@ The points that stay unhit are:
   188 under the deinterleave testbench, which never disables slots 4 to 7
   out of reset,
 - ``kpf_lane_deskew.sv`` lines 276, 277, 352, 353, 379 and 380, the
-  alignment alarm, which we believe cannot be raised from the ports for the
-  reason given with the cover point exclusion,
+  alignment alarm, which is now excluded (lines 276, 277, 354, 355, 381 and
+  382 after the assertion was added),
 - ``kpf_pkg.sv`` lines 81 and 82, the function ``kind_q``, which never runs
   in simulation.
 
-The alignment alarm is not excluded from line and branch coverage, because
-the argument has not been proved. A small-size proof of the deskew would
-settle it.

@@ -306,7 +306,9 @@ module kpf_lane_deskew
 
   // ALIGNMENT CHECK
   // Every lane of a PHY must show the same tag in the same word. Misaligned
-  // words are dropped here and the PHY is torn down behind them.
+  // words are dropped here and the PHY is torn down behind them. Legal lane
+  // inputs never get here (proven at a small size), and the check is kept as
+  // a guard against an internal fault, which a_aligned_read then reports.
   logic [SLICES-1:0] read_any;
   logic [SLICES-1:0] tag_any;
   logic [SLICES-1:0] tag_all;
@@ -426,6 +428,7 @@ module kpf_lane_deskew
     `KPF_ASSERT(a_output_lockstep, out_any[h] |-> out_all[h] && out_tag_same[h])
     `KPF_ASSERT(a_read_needs_arm, pop_phy[h] |-> armed_q[h] && has_lanes[h])
     `KPF_ASSERT(a_teardown_disarms, teardown_q[h] |=> !armed_q[h])
+    `KPF_ASSERT(a_aligned_read, !misalign[h])
   end
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane_check

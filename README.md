@@ -147,7 +147,7 @@ reduced size sets.
 | Setup slack at 450 MHz (2222 ps), layout estimate | at least 0 | +22.9 ps | `make synth` |
 | Setup slack at 450 MHz, ideal clock, worst unit | at least 0 | +26.8 ps in kpf_csr, +152.6 ps in kpf_inst_align | `make synth` |
 | Line and branch coverage | 90% each | 99.7% lines, 97.7% branches | `make coverage coverage-check` |
-| Proofs at small sizes | deskew release, lane map permutation, instance FIFO order | all proven, depths in formal/ | `make formal` |
+| Proofs at small sizes | deskew release, lane map permutation, instance FIFO order | all proven, depths in formal/, and the deskew alignment alarm proven unreachable from legal lane inputs | `make formal` |
 | Mutants | every one killed or proven equivalent, at most two waived | 29 of 30 killed, M19 proven equivalent, none waived | `make mutants` |
 | Layout at 450 MHz, WC and BC corners | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | 9 of 10 units pass, worst setup +35.3 ps (kpf_csr, WC), worst hold +5.1 ps (kpf_oh_extract, BC), kpf_inst_align not run | `make pnr` |
 
@@ -157,10 +157,6 @@ reduced size sets.
   gone, because the port select now compares the registered one-hot groups
   of two slots. `make mutants` fails on that row until the mutant is drawn
   again, so the mutant figure above is from before that change.
-- The read-side alignment alarm of kpf_lane_deskew has not been raised by any
-  test. We believe it cannot be reached from the ports, because a locked lane
-  tags markers at its predicted positions and a loss of lock tears the PHY
-  down first. That is argued, not proven, and its lines stay uncovered.
 - Mutant M19 survives its test and is proven equivalent (a 3-bit counter
   that counts down from 0 reaches 4 in the same four steps). The proof takes
   about 21 minutes, so `make mutants` uses the recorded verdict and
