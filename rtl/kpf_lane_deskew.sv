@@ -335,6 +335,22 @@ module kpf_lane_deskew
     end
   end
 
+  // DROP BY HOME SLICE
+  // A decode of the home slice, not an index, so that a reduced SLICES never
+  // reads past the end of the per-slice flags.
+  logic [LANES-1:0] read_drop;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      read_drop[l] = 1'b0;
+      for (int h = 0; h < SLICES; h++) begin
+        if (read_home_q[l] == SLICE_IDX_W'(h)) begin
+          read_drop[l] = misalign[h] || drop_q[h];
+        end
+      end
+    end
+  end
+
   // OUTPUT STAGE
   kpf_lane_word_t [     LANES-1:0]                  word_q;
   logic           [     LANES-1:0]                  word_active_q;
@@ -351,7 +367,7 @@ module kpf_lane_deskew
       phy_ctl_q     <= '0;
     end else begin
       for (int l = 0; l < LANES; l++) begin
-        if (misalign[read_home_q[l]] || drop_q[read_home_q[l]]) begin
+        if (read_drop[l]) begin
           word_q[l] <= '0;
         end else begin
           word_q[l] <= read_q[l];
