@@ -55,6 +55,13 @@ endef
 # random_start_args: modules that start from random two-state values
 random_start_args = --two-state=random:$(SEED) $(addprefix --two-state-module ,$(1))
 
+# Gate-level runs take the kit's cell models with their specify blocks off,
+# so cells have no delay and every register starts unknown.
+GATE_SIM_ARGS = -nospecify
+
+# sim_defines: macros defined for a simulation
+sim_defines = $(addprefix -D ,$(1))
+
 # cocotb runs on the simulator through the VPI library of Icarus.
 # run_cocotb: file list, top, test module, output folder, Python path, name prefix, include folders
 define run_cocotb
