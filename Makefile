@@ -42,7 +42,8 @@ endef
 RTL_SOURCES := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f)
 VERILATOR_BUILD := $(BUILD)/test-verilator$(if $(LINE_COVERAGE),-coverage)
 
-.PHONY: all lint format-check elab test test-model test-verilator coverage coverage-check formal synth pnr mutants clean FORCE
+.PHONY: all lint format-check elab test test-model test-verilator coverage coverage-check formal synth pnr gate gate-rtl \
+	mutants clean FORCE
 .DELETE_ON_ERROR:
 
 all: lint test elab
@@ -55,7 +56,7 @@ $(call slang_lint,$(1),$(basename $(notdir $(1))),$(INCLUDE_DIRS),$(SLANG_WAIVER
 endef
 
 # Every SystemVerilog file must match the formatter's output
-FORMAT_SOURCES := $(sort $(wildcard rtl/*.sv rtl/*.svh formal/*.sv dv/unit/*/*.sv))
+FORMAT_SOURCES := $(sort $(wildcard rtl/*.sv rtl/*.svh formal/*.sv dv/unit/*/*.sv dv/gate/*.sv))
 
 lint: format-check
 	$(call check_waivers,$(VERILATOR_WAIVERS) $(SLANG_WAIVERS))
@@ -183,6 +184,54 @@ $(PNR_BUILD)/%/equivalence.done: $(PNR_BUILD)/%/layout.done
 	@touch $@
 
 .PRECIOUS: $(PNR_BUILD)/%/synth.done $(PNR_BUILD)/%/layout.done
+
+# GATE LEVEL
+# The synthesized netlist runs one top-level test and the reset check from
+# unknown state, with the kit's cell models and our model of the RAM macro.
+# make gate-rtl runs the same two on the RTL built with the macros, so that a
+# failure can be charged to the netlist or to the design.
+GATE_NETLIST := $(BUILD)/synth/$(TOP).v
+GATE_TIMEOUT ?= 10800
+GATE_THREADS ?= 2
+GATE_CELLS = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
+	$(PLATFORM_DIR)/verilog/stdcell/empty.v
+GATE_MODELS := dv/gate/fakeregfile_128x64.sv
+GATE_MODULES := test_bringup_100g test_reset_x
+GATE_PATH_test_bringup_100g := dv/tests $(DV_PATH)
+GATE_PATH_test_reset_x := dv/gate dv/model
+
+$(GATE_NETLIST): $(RTL_SOURCES) $(SDC) tools/synth.tcl
+	$(MAKE) synth
+
+gate: $(foreach module,$(GATE_MODULES),$(BUILD)/gate/netlist/$(module)/results.xml)
+	@$(PYTHON) tools/test_summary.py --save $(BUILD)/gate/netlist/summary.txt $^
+
+gate-rtl: $(foreach module,$(GATE_MODULES),$(BUILD)/gate/rtl/$(module)/results.xml)
+	@$(PYTHON) tools/test_summary.py --save $(BUILD)/gate/rtl/summary.txt $^
+
+# The cell models set a timescale of 10 ps precision that would carry over
+# to the files after them, which cannot time a 2222 ps clock. They go last.
+$(BUILD)/gate/netlist/sources.f: $(GATE_NETLIST) FORCE
+	@mkdir -p $(@D)
+	@printf '%s\n' $(GATE_MODELS) $(GATE_NETLIST) $(GATE_CELLS) > $@
+
+$(BUILD)/gate/rtl/sources.f: $(RTL_LIST) FORCE
+	@mkdir -p $(@D)
+	@printf '%s\n' $(GATE_MODELS) > $@
+	@cat $(RTL_LIST) >> $@
+
+# Only the bring-up at m = 4 runs from its module.
+$(BUILD)/gate/%/test_bringup_100g/results.xml: export COCOTB_TEST_FILTER = ^test_bringup_100g\.BringupM4$$
+$(BUILD)/gate/netlist/%/results.xml: SIM_ARGS += $(GATE_SIM_ARGS)
+$(BUILD)/gate/netlist/%/results.xml: SIM_TIMEOUT = $(GATE_TIMEOUT)
+$(BUILD)/gate/netlist/%/results.xml: SIM_THREADS = $(GATE_THREADS)
+$(BUILD)/gate/rtl/%/results.xml: SIM_ARGS += $(call sim_defines,$(SYNTH_DEFINES))
+
+$(BUILD)/gate/netlist/%/results.xml: $(BUILD)/gate/netlist/sources.f FORCE
+	@$(call run_cocotb,$<,$(TOP),$*,$(@D),$(GATE_PATH_$*),gate/)
+
+$(BUILD)/gate/rtl/%/results.xml: $(BUILD)/gate/rtl/sources.f FORCE
+	@$(call run_cocotb,$<,$(TOP),$*,$(@D),$(GATE_PATH_$*),gate-rtl/,$(INCLUDE_DIRS))
 
 # MUTANTS
 # The deliberate test bugs of mutants/table.csv, each run on its own copy of
