@@ -1,0 +1,121 @@
+Gate-level simulation
+=====================
+
+The synthesized full-size netlist (``build/synth/kpf_rx_framer.v`` from
+``make synth``) is simulated at zero delay in four states. It runs with the
+ASAP7 regular Vt cell models of the platform, with their specify blocks off,
+and with our own model of the ``fakeregfile_128x64`` macro in
+``dv/gate/fakeregfile_128x64.sv``. The netlist keeps the ports of the RTL, so
+the top-level tests drive it unchanged.
+
+``make gate`` synthesizes first when the netlist is missing or older than the
+RTL, then runs two checks and fails if either fails:
+
+- the top-level test ``test_bringup_100g.BringupM4``, the 100G bring-up at
+  m = 4 with 20 frames compared block for block against the model,
+- ``test_reset_x.reset_from_x`` in ``dv/gate``, the reset check from unknown
+  state described below.
+
+``make gate-rtl`` runs the same two on the RTL with ``KPF_RAM_MACROS``
+defined, which is the view that synthesis reads, with the same macro model.
+A failure on the netlist that does not show there belongs to the netlist.
+
+RAM macro model
+---------------
+
+The pins and their directions are those of the macro's LEF and Liberty
+views. The model follows the Liberty timing arcs:
+
+- A write is taken at the rising edge of ``wclk`` when ``wen_in`` is high,
+  bit by bit under ``wmask_in``.
+- Read data leaves on the rising edge of ``rclk`` when ``ren_in`` is high and
+  holds while it is low, which is the one-cycle read of the behavioral RAM of
+  ``kpf_ram_1r1w``.
+- Words never written read as X.
+- An unknown enable, address or mask bit makes unknown what the access could
+  have reached. A read of the word written at the same edge returns X and
+  reports an error, because the wrapper forbids it and the netlist no longer
+  carries the wrapper's assertion.
+
+Reset check from unknown state
+------------------------------
+
+The watched outputs are ``blk_valid_o``, ``blk_sof_o``, ``blk_err_o``,
+``dec_valid_o``, ``pready_o``, ``pslverr_o`` and ``irq_o``. Every register
+starts at X and no random start is used.
+
+Every input is known from time 0. The clock is low for one period and then
+toggles at 2222 ps. Lanes, decoder returns and APB are held at zero until
+they are used. Inputs are driven at the falling clock edge.
+
+The check runs these steps in one simulation:
+
+#. Both resets are low from time 0 for 8 rising edges and are released
+   together. The design then idles for 300 cycles, which is longer than the
+   256-cycle drain that follows ``preset_ni``.
+#. ID is read and checked, all interrupt enables are set, and group 0 is
+   enabled as one 100G PHY at m = 4. Lanes 0 to 3 carry model traffic with
+   random bit offsets and lane swaps, and the decoder port is looped back with
+   DEC_LATENCY 16. The group must reach RUN within 8,000 cycles and send
+   blocks in the next 300 cycles.
+#. ``rst_ni`` alone is pulsed low for 8 rising edges in mid-traffic, and the
+   traffic runs on for 300 cycles.
+#. ``preset_ni`` alone is pulsed low for 8 rising edges, with an APB read of
+   ID started in the same cycle. The read must complete with the ID after the
+   release. The group, now disabled, must drain, GRP_CFG must read zero, and
+   no block may leave in the next 300 cycles.
+
+The outputs are sampled at every falling edge from the one after the second
+rising edge of step 1, where both internal resets are asserted, to the end of
+the test. One bit that is X or Z fails the test. While ``rst_ni`` is in force
+(from its second low edge to its release) ``blk_valid_o`` and
+``dec_valid_o`` must also be zero, and while ``preset_ni`` is in force
+``pready_o`` must be zero.
+
+Each reset is tried alone only after both have been through a reset,
+because the specification gives no outputs for a domain that has never been
+reset. We tried each reset alone from X once on the RTL with the macros, with
+the outputs watched for 300 cycles after the release:
+
+- With ``rst_ni`` alone, ``irq_o`` stayed X in every cycle, because the
+  register domain was never cleared.
+- With ``preset_ni`` alone, the watched outputs were known from the third
+  cycle on, but the data path was never cleared and the design's own
+  assertions failed 3,990 times, the first on ``blk_valid_o`` and
+  ``dec_valid_o`` being unknown at the second edge.
+
+These two runs are not part of ``make gate``.
+
+Results
+-------
+
+The netlist was written by ``make synth`` from the RTL as committed here
+(458,689 cells, 193 macros). Each run was made once, with seed 1, on two
+threads of a shared machine. Both checks gave the same cycle counts on the
+netlist as on the RTL. For example, the bring-up started its blocks at cycle
+2,699 with MFAS 77 on both, and the reset check reached RUN 2,322 cycles
+after the enable on both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - RTL with macros (``make gate-rtl``)
+     - Netlist (``make gate``)
+   * - ``test_bringup_100g.BringupM4``
+     - passed, 3,293 blocks compared, none lost, duplicated or corrupt,
+       11 s of simulation
+     - passed, 3,293 blocks compared, none lost, duplicated or corrupt,
+       52 min of simulation, 53 min with the build
+   * - ``test_reset_x.reset_from_x``
+     - passed, 3,829 cycles, no unknown sample, 7 s of simulation
+     - passed, 3,829 cycles, no unknown sample, 29 min of simulation,
+       30 min with the build
+
+The two netlist runs were made as the two result targets of ``make gate``,
+one after the other, and its summary step then read both (2 passed, 0
+failed). ``make gate`` has not been run as one command. A netlist run held
+6.4 GB of memory and simulated about 2 cycles a second.
+
+``GATE_NETLIST`` can name another netlist with the same ports, such as a
+routed one.
