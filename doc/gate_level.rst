@@ -74,17 +74,34 @@ the test. One bit that is X or Z fails the test. While ``rst_ni`` is in force
 
 Each reset is tried alone only after both have been through a reset,
 because the specification gives no outputs for a domain that has never been
-reset. We tried each reset alone from X once on the RTL with the macros, with
-the outputs watched for 300 cycles after the release:
+reset. We tried each reset alone from X once on the RTL with the macros and
+once on the netlist, with the outputs watched from the second edge to 300
+cycles after the release (306 samples of each output):
 
-- With ``rst_ni`` alone, ``irq_o`` stayed X in every cycle, because the
-  register domain was never cleared.
-- With ``preset_ni`` alone, the watched outputs were known from the third
-  cycle on, but the data path was never cleared and the design's own
-  assertions failed 3,990 times, the first on ``blk_valid_o`` and
-  ``dec_valid_o`` being unknown at the second edge.
+.. list-table::
+   :header-rows: 1
 
-These two runs are not part of ``make gate``.
+   * - Reset from X
+     - RTL with macros
+     - Netlist
+   * - ``rst_ni`` alone
+     - ``irq_o`` X in every sample
+     - ``irq_o`` X in every sample, ``blk_valid_o``, ``blk_sof_o``,
+       ``blk_err_o`` and ``dec_valid_o`` X in 283 to 292 samples
+   * - ``preset_ni`` alone
+     - no unknown sample, but the design's own assertions failed 3,990
+       times, the first on ``blk_valid_o`` and ``dec_valid_o`` unknown at
+       the first edge
+     - ``blk_valid_o``, ``blk_sof_o``, ``blk_err_o`` and ``dec_valid_o`` X
+       in the first 11 samples
+
+We take the difference to come from branches on X in the RTL, which take one
+arm where the cells pass the X on. These runs are not part of ``make gate``.
+
+We also watched the netlist once from the first falling edge of step 1. There
+``irq_o`` and the four data path outputs were X in the first sample and known
+from the second on. This shows that the check sees an unknown output, and
+that it starts where the internal resets take hold.
 
 Results
 -------
