@@ -155,9 +155,16 @@ pnr_flow_reports = $(PNR_BUILD)/$(1)/flow/reports/asap7/$(1)/base
 start_clock = @mkdir -p $(dir $(1)) && date +%s > $(1).start
 stop_clock = @echo $$(( $$(date +%s) - $$(cat $(1).start) )) > $(1).seconds
 
+# The gate-level runs of make gate belong to the release check too.
+# PNR_GATE=0 leaves them out, for a quick look at a few units.
+PNR_GATE ?= 1
+pnr_gate_results = $(foreach module,$(GATE_MODULES),$(BUILD)/gate/netlist/$(module)/results.xml)
+
 pnr:
-	@$(MAKE) --no-print-directory -k $(foreach unit,$(PNR_UNITS),$(PNR_BUILD)/$(unit)/equivalence.done) || true
+	@$(MAKE) --no-print-directory -k $(foreach unit,$(PNR_UNITS),$(PNR_BUILD)/$(unit)/equivalence.done) \
+		$(if $(filter 1,$(PNR_GATE)),$(pnr_gate_results)) || true
 	$(PYTHON) pnr/report.py --build $(PNR_BUILD) $(PNR_UNITS)
+	$(if $(filter 1,$(PNR_GATE)),@$(PYTHON) tools/test_summary.py $(pnr_gate_results))
 
 $(PNR_BUILD)/%/synth.done: $(RTL_SOURCES) $(SDC) pnr/units.mk
 	@rm -rf $(PNR_BUILD)/$*
