@@ -1,10 +1,21 @@
+import math
 import random
 
 import pyuvm
 
 from kpf_env.base_test import KpfBaseTest
+from kpf_env.env import DRAIN_CYCLES
 from kpf_env.regs import GroupStatus
-from kpf_env.scenario import GroupSetup, aligned_group, frames_for, place_instance_lag, place_phy_skew
+from kpf_env.scenario import (
+    GroupSetup,
+    aligned_group,
+    delay_phy,
+    frames_for,
+    place_instance_lag,
+    place_phy_skew,
+)
+from kpf_model import format as fmt
+from kpf_model.timing import target_frame
 
 LAG_FRAMES = range(2, 30)
 
@@ -12,17 +23,15 @@ LAG_FRAMES = range(2, 30)
 class SkewTest(KpfBaseTest):
     setup = GroupSetup(index=0, kind=0, nphy=2, base=0, m=4, gid=0x2B)
     compare_frames = 5
+    enable_delay = 0
 
     def make_scenario(self):
         self.rng = random.Random(self.seed)
         part = aligned_group(self.setup, self.rng, 1, offset=self.rng.randrange(60))
         self.place(part)
-        lags = part.instance_lags(LAG_FRAMES)
-        self.logger.info(f"instance lag {min(lags)}..{max(lags)} blocks over frames "
-                         f"{LAG_FRAMES.start} to {LAG_FRAMES.stop - 1}")
-        self.instance_lag = max(lags)
+        self.instance_lag = self.placed_lag(part)
         parts = [part] + self.other_parts()
-        frames = frames_for(parts, self.compare_frames)
+        frames = frames_for(parts, self.compare_frames, extra_cycles=self.enable_delay)
         for other in parts:
             other.extend_to(frames)
         return self.scenario_of(parts)
@@ -30,8 +39,17 @@ class SkewTest(KpfBaseTest):
     def place(self, part):
         raise NotImplementedError
 
+    def placed_lag(self, part):
+        lags = part.instance_lags(LAG_FRAMES)
+        self.logger.info(f"instance lag {min(lags)}..{max(lags)} blocks over frames "
+                         f"{LAG_FRAMES.start} to {LAG_FRAMES.stop - 1}")
+        return max(lags)
+
     def other_parts(self):
         return []
+
+    async def note_target(self, part):
+        pass
 
     async def check_no_skew_alarm(self, part):
         group = part.setup.index
@@ -55,6 +73,7 @@ class InstanceLagPasses(SkewTest):
         await self.start(self.make_scenario())
         watch = self.watches[0]
         part = self.scenario.groups[0]
+        await self.note_target(part)
         if not await self.wait_frames(watch, self.compare_frames):
             return
         self.check(self.instance_lag == self.lag, f"instance lag {self.instance_lag}, {self.lag} intended")
@@ -112,6 +131,7 @@ class InstanceLag513(SkewTest):
         skewed, other = scenario.groups
         skewed_watch, other_watch = self.watches
         self.check(self.instance_lag == self.lag, f"instance lag {self.instance_lag}, {self.lag} intended")
+        await self.note_target(skewed)
 
         # ALARM ON THE SKEWED GROUP
         if not await self.wait_frames(other_watch, 2):
@@ -183,3 +203,179 @@ class PhySkew1100ns(SkewTest):
         await self.check_no_skew_alarm(part)
         await self.check_clean_counters(part)
         await self.disable_all()
+
+
+# LAG AT EVERY FRAME PHASE
+class FramePhase:
+    """Lag on a bonded 2 x 100G group, placed at the target frame, with that frame on a chosen phase.
+
+    Every lane is at bit offset 0. At m = 4 a frame is 10400 bits, so frame f
+    starts at bit 20 * (f mod 3) of a lane word and the block cadence repeats
+    every three frames. The phase of the target frame is f mod 3. The late PHY
+    gets the largest delay that still gives the lag at the target frame, so the
+    lag can be one more at the other frames.
+
+    The target frame depends on when the slots align, which the model does
+    not predict, so expected_target is the frame seen with this placement and
+    the test fails when the group picks another. The lanes run enable_frames
+    frame periods before the enable to move it. An enable up to two periods
+    late leaves the target at frame 15, and every further period moves it by
+    one frame.
+    """
+
+    setup = GroupSetup(index=0, kind=0, nphy=2, base=0, m=4, gid=0x2B)
+    late_phy = 1
+    phase = 0
+    enable_frames = 0
+    expected_target = 15
+
+    @property
+    def enable_delay(self):
+        return math.ceil(self.enable_frames * fmt.period_bits(self.setup.m) / fmt.WORD_BITS)
+
+    def place(self, part):
+        for phy in range(part.cfg.nphy):
+            delay_phy(part, phy, 0, 0)
+        part.extend_to(self.expected_target + 10)
+        estimate, _ = place_instance_lag(part, self.lag, self.late_phy, frames=[self.expected_target])
+        fitting = []
+        for delay in range(estimate - 4, estimate + 8):
+            delay_phy(part, self.late_phy, delay, 0)
+            if part.instance_lag(self.expected_target) == self.lag:
+                fitting.append(delay)
+        delay = max(fitting)
+        delay_phy(part, self.late_phy, delay, 0)
+        part.refresh()
+        self.logger.info(f"PHY {self.late_phy} is {delay} cycles late, every lane at bit offset 0, "
+                         f"enable {self.enable_delay} cycles after the lanes start")
+
+    def placed_lag(self, part):
+        lags = part.instance_lags(range(self.expected_target - 3, self.expected_target + 3))
+        self.logger.info(f"instance lag {lags} blocks over frames {self.expected_target - 3} to "
+                         f"{self.expected_target + 2}")
+        return part.instance_lag(self.expected_target)
+
+    async def start(self, scenario, require_output=True):
+        # The lanes run before the enable here, to place the target frame.
+        env = self.env
+        self.scenario = scenario
+        scenario.start_cycle = lambda: env.lanes.start_cycle
+        bound = (math.ceil(scenario.frames * scenario.period_cycles) + self.enable_delay
+                 + 2 * DRAIN_CYCLES * len(scenario.groups) + 3000)
+        for group in scenario.groups:
+            self.logger.info(f"seed {self.seed}, {group.describe()}")
+        self.logger.info(f"{scenario.frames} frames, DEC_LATENCY {self.dec_latency}, bound {bound} cycles")
+        env.watchdog.arm(bound)
+        await self.setup_dut()
+        self.watches = [self.attach(group, frames=0, latency=self.check_latency, restarts=True,
+                                    silent=not require_output) for group in scenario.groups]
+        scenario.build_line()
+        self.start_traffic()
+        await self.wait_cycles(self.enable_delay)
+        for group in scenario.groups:
+            await self.enable(group)
+
+    async def note_target(self, part):
+        """Find the target frame from the first slot's MFAS around the end of WAIT."""
+        env = self.env
+        port = part.ports[0]
+        limit = int(60 * part.period_cycles)
+        start = env.cycle()
+        previous = current = await self.read_counter("SLOT_OH", port) & 0xFF
+        state = "WAIT"
+        while env.cycle() - start < limit:
+            state = (await env.group_status(part.index)).state
+            if state != "WAIT":
+                break
+            previous, current = current, await self.read_counter("SLOT_OH", port) & 0xFF
+        after = await self.read_counter("SLOT_OH", port) & 0xFF
+        if not self.check(state != "WAIT", f"{part.name} stayed in WAIT for {limit} cycles"):
+            return
+
+        # The first slot's OH block can arrive between the reads, so the target is one of two frames.
+        frames = sorted({target_frame(part.tx, (mfas + 5) & 0xFF) for mfas in (previous, after)})
+        target = self.expected_target
+        self.logger.info(f"{part.name} left WAIT for {state} by cycle {env.cycle()} with slot {port} at MFAS "
+                         f"{previous} to {after}, so the target is frame {' or '.join(map(str, frames))}")
+        self.logger.info(f"expected target frame {target}, MFAS {part.tx.mfas(target)}, phase {target % 3}, "
+                         f"starting at bit {target * fmt.period_bits(self.setup.m) % fmt.WORD_BITS} of a lane word, "
+                         f"instance lag {part.instance_lag(target)} blocks")
+        self.check(target % 3 == self.phase, f"target frame {target} is not on phase {self.phase}")
+        self.check(target in frames, f"target frame {' or '.join(map(str, frames))}, {target} expected")
+
+
+class InstanceLagAtPhase(FramePhase, InstanceLagPasses):
+    lag = 512
+
+    async def body(self):
+        env = self.env
+        await self.start(self.make_scenario())
+        watch = self.watches[0]
+        part = self.scenario.groups[0]
+        await self.note_target(part)
+
+        # FIRST BLOCKS OR THE ALARM
+        group = part.setup.index
+        limit = int(12 * part.period_cycles)
+        start = env.cycle()
+        status1 = 0
+        while env.cycle() - start < limit and not watch.runs and not status1 >> group & 1:
+            status1 = await self.read_counter("IRQ_STATUS1")
+        if status1 >> group & 1:
+            skew = await self.read_counter("GRP_SKEW_CNT", group)
+            self.logger.error(f"instance skew alarm by cycle {env.cycle()} at a lag of {self.lag} blocks, "
+                              f"IRQ_STATUS1 reads 0x{status1:08x}, GRP_SKEW_CNT[{group}] reads {skew}")
+            self.check(False, f"instance skew alarm at a lag of {self.lag} blocks")
+            return
+
+        if not await self.wait_frames(watch, self.compare_frames):
+            return
+        self.check(watch.runs[0].start_frame == self.expected_target,
+                   f"output starts at frame {watch.runs[0].start_frame}, target frame {self.expected_target} expected")
+        self.check(self.instance_lag == self.lag, f"instance lag {self.instance_lag}, {self.lag} intended")
+        self.check_single_run(watch)
+        await self.check_running(part)
+        await self.check_no_skew_alarm(part)
+        await self.check_clean_counters(part)
+        await self.disable_all()
+
+
+@pyuvm.test()
+class InstanceLag512Phase0(InstanceLagAtPhase):
+    """Lag 512 at a target frame that starts at bit 0 of a lane word."""
+
+    seed = 6505
+    phase = 0
+    enable_frames = 0
+    expected_target = 15
+
+
+@pyuvm.test()
+class InstanceLag512Phase1(InstanceLagAtPhase):
+    """Lag 512 at a target frame that starts at bit 20 of a lane word."""
+
+    seed = 6506
+    phase = 1
+    enable_frames = 3
+    expected_target = 16
+
+
+@pyuvm.test()
+class InstanceLag512Phase2(InstanceLagAtPhase):
+    """Lag 512 at a target frame that starts at bit 40, where the late PHY can be one cycle later than elsewhere."""
+
+    seed = 6507
+    phase = 2
+    enable_frames = 4
+    expected_target = 17
+
+
+@pyuvm.test()
+class InstanceLag513Phase2(FramePhase, InstanceLag513):
+    """Lag 513 at a target frame that starts at bit 40 alarms and silences the group."""
+
+    seed = 6508
+    lag = 513
+    phase = 2
+    enable_frames = 4
+    expected_target = 17
