@@ -50,8 +50,9 @@ Use cases
        the group
      - test_lane_side.LaneLag126, LaneLag128, LaneLag129,
        test_inst_skew.InstanceLag463, InstanceLag512, InstanceLag513,
-       PhySkew1100ns, inst_align/test_inst_align.lag_at_limit,
-       lag_over_limit
+       PhySkew1100ns, InstanceLag512Phase0, InstanceLag512Phase1,
+       InstanceLag512Phase2, InstanceLag513Phase2,
+       inst_align/test_inst_align.lag_at_limit, lag_over_limit
 
 Corner cases
 ~~~~~~~~~~~~
