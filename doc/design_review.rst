@@ -41,13 +41,17 @@ named here runs in ``make test``.
      - Skew exactly at the FIFO depth overflowed a 128-entry RAM at a lag
        of 127, because of the write-to-read turnaround.
      - high
-     - Skew is the counted lag. A two-entry flop skid sits beside each RAM.
+     - Skew is the counted lag. A flop skid sits beside each RAM, two
+       entries deep in the lane FIFOs and three in the instance FIFOs. The
+       third entry is needed because at m = 4 the block cadence repeats only
+       every third frame, and a lag of 512 can then need 514 entries in RUN.
        Lags of 128 lane words and 512 blocks pass, one more alarms. The RAM
        wrapper asserts no same-address read and write.
      - test_lane_side.LaneLag126, LaneLag128 and LaneLag129,
        test_inst_skew.InstanceLag463, InstanceLag512 and InstanceLag513, and
-       the instance alignment unit tests lag_at_limit and lag_over_limit. The
-       RAM assertion runs in every test.
+       the instance alignment unit tests lag_at_limit, lag_over_limit,
+       lag_at_limit_each_phase and lag_over_limit_each_phase. The RAM
+       assertion runs in every test.
    * - DR-4
      - Lane skew inside a PHY added to the skew between PHYs pushed a
        bonded group to 580 blocks against 512.

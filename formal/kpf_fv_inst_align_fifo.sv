@@ -3,7 +3,8 @@ module kpf_fv_inst_align_fifo #(
     parameter  int unsigned DEPTH   = 512,
     parameter  int unsigned WIDTH   = 259,
     localparam int unsigned ADDR_W  = $clog2(DEPTH),
-    localparam int unsigned COUNT_W = $clog2(DEPTH + 2)
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 3),
+    localparam int unsigned SKID    = 3
 ) (
     input logic             clk_i,
     input logic             rst_ni,
@@ -46,11 +47,10 @@ module kpf_fv_inst_align_fifo #(
 
   always_comb begin
     skid_ok = 1'b1;
-    if ((u_fifo.skid_count_q != '0) && (u_fifo.skid_q[0] != u_fifo.formal_rd_q)) begin
-      skid_ok = 1'b0;
-    end
-    if ((u_fifo.skid_count_q == 2'd2) && (u_fifo.skid_q[1] != u_fifo.formal_rd_q + WIDTH'(1))) begin
-      skid_ok = 1'b0;
+    for (int i = 0; i < SKID; i++) begin
+      if ((int'(u_fifo.skid_count_q) > i) && (u_fifo.skid_q[i] != u_fifo.formal_rd_q + WIDTH'(i))) begin
+        skid_ok = 1'b0;
+      end
     end
     if (u_fifo.inflight_q && (u_fifo.u_ram.rdata_q != next_number)) begin
       skid_ok = 1'b0;
@@ -82,7 +82,7 @@ module kpf_fv_inst_align_fifo #(
       f_pointers : assert (u_fifo.wptr_q == ADDR_W'(u_fifo.rptr_q + u_fifo.ram_count_q));
       f_skid_ahead :
       assert ((u_fifo.ram_count_q == '0)
-          || (COUNT_W'(u_fifo.skid_count_q) + COUNT_W'(u_fifo.inflight_q) == COUNT_W'(2)));
+          || (COUNT_W'(u_fifo.skid_count_q) + COUNT_W'(u_fifo.inflight_q) == COUNT_W'(SKID)));
       f_skid_order : assert (skid_ok);
       f_ram_order : assert (ram_ok);
     end

@@ -24,7 +24,7 @@ module kpf_inst_align
   localparam int unsigned MID_IDX_W = SLICE_IDX_W;
   localparam int unsigned INST_W = 4;
   localparam int unsigned LAG_W = $clog2(LAG_MAX + 2);
-  localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH + 2);
+  localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH + 3);
   localparam logic [LAG_W-1:0] LAG_OVER = LAG_W'(LAG_MAX + 1);
 
   typedef logic [ENTRY_W-1:0] entry_t;

@@ -1,9 +1,9 @@
-// Slot FIFO of one RAM and a two-entry flop skid that holds the head.
+// Slot FIFO of one RAM and a three-entry flop skid that holds the head.
 module kpf_inst_align_fifo #(
     parameter  int unsigned DEPTH   = 512,
     parameter  int unsigned WIDTH   = 259,
     localparam int unsigned ADDR_W  = $clog2(DEPTH),
-    localparam int unsigned COUNT_W = $clog2(DEPTH + 2)
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 3)
 ) (
     input  logic               clk_i,
     input  logic               rst_ni,
@@ -19,11 +19,14 @@ module kpf_inst_align_fifo #(
 
   `include "kpf_assert.svh"
 
-  // The FIFO holds DEPTH + 1 entries. With the skid kept full whenever the RAM
-  // holds data, the RAM then never fills, so its read and write addresses can
-  // never meet in one cycle.
-  localparam int unsigned CAPACITY = DEPTH + 1;
-  localparam int unsigned SKID = 2;
+  // The FIFO holds DEPTH + 2 entries. A lag of DEPTH blocks can need them all
+  // in RUN, because at m = 4 the block cadence repeats only every third frame
+  // and a later span of DEPTH + 1 blocks can be a cycle shorter than the one
+  // from the target OH block. With the skid kept full whenever the RAM holds
+  // data, the RAM never fills, so its read and write addresses never meet in
+  // one cycle.
+  localparam int unsigned CAPACITY = DEPTH + 2;
+  localparam int unsigned SKID = 3;
 
   // POINTERS AND COUNTS
   logic [ADDR_W-1:0] wptr_q, rptr_q;
@@ -55,13 +58,15 @@ module kpf_inst_align_fifo #(
   always_comb begin
     skid_d = skid_q;
     if (pop_i) begin
-      skid_d[0] = skid_q[1];
+      for (int i = 0; i < SKID - 1; i++) begin
+        skid_d[i] = skid_q[i+1];
+      end
     end
     if (inflight_q) begin
-      skid_d[skid_left[0]] = ram_rdata;
+      skid_d[skid_left] = ram_rdata;
     end
     if (bypass) begin
-      skid_d[skid_landed[0]] = wdata_i;
+      skid_d[skid_landed] = wdata_i;
     end
     skid_count_d = skid_landed + {1'b0, bypass};
   end
