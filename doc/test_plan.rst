@@ -52,7 +52,8 @@ Use cases
        test_inst_skew.InstanceLag463, InstanceLag512, InstanceLag513,
        PhySkew1100ns, InstanceLag512Phase0, InstanceLag512Phase1,
        InstanceLag512Phase2, InstanceLag513Phase2,
-       inst_align/test_inst_align.lag_at_limit, lag_over_limit
+       inst_align/test_inst_align.lag_at_limit, lag_over_limit,
+       lag_at_limit_each_phase, lag_over_limit_each_phase
 
 Corner cases
 ~~~~~~~~~~~~
@@ -96,7 +97,8 @@ The failing cases and their fixes are kept in the design review table.
    * - DR-3
      - test_lane_side.LaneLag126, LaneLag128, LaneLag129,
        test_inst_skew.InstanceLag463, InstanceLag512, InstanceLag513,
-       inst_align/test_inst_align.lag_at_limit, lag_over_limit
+       inst_align/test_inst_align.lag_at_limit, lag_over_limit,
+       lag_at_limit_each_phase, lag_over_limit_each_phase
    * - DR-4
      - test_inst_skew.PhySkew1100ns
    * - DR-5

@@ -178,6 +178,83 @@ async def lag_over_limit(dut):
     finish(bench, problems)
 
 
+# FRAME PHASE
+# At m = 4 a frame is 173 1/3 cycles, so the block cadence repeats every third
+# frame. Each group targets a frame of another phase, with the leading slot's
+# FIFO filled to the limit when RUN starts.
+PHASE_LEAD_DELAY = 10
+PHASE_TARGET = 11  # target frame of a group whose streams start at frame 0
+
+
+def phase_groups(bench, lag, frames=26):
+    """Three 2 x 100G groups with an instance lag of `lag` at target frames 0, 1 and 2 mod 3."""
+    groups = []
+    for index in range(3):
+        group = bench.group(index, KIND_100G, 2, 2 * index, 4, 0x31 + index,
+                            member_of={(0, 0): 1, (1, 0): 0}, frames=frames)
+        target = PHASE_TARGET + index
+        late = PHASE_LEAD_DELAY + delay_for_lag(group.tx, lag, target)
+        group.phys[0].segments = [Segment(index, PHASE_LEAD_DELAY)]
+        group.phys[1].segments = [Segment(index, late)]
+        groups.append((group, target))
+    return groups
+
+
+def first_target(bench, group):
+    """Frame five above the first slot's latest OH block when the group first left WAIT."""
+    arms = bench.arm_cycles(group)
+    if not arms:
+        return None
+    return [d for d in bench.delivered[group.base] if d.sof and d.cycle <= arms[0]][-1].frame + 5
+
+
+@cocotb.test()
+async def lag_at_limit_each_phase(dut):
+    bench = InstAlignBench(dut, seed=309)
+    # group 0 targets frame 11, where the leading FIFO needs 514 entries in RUN
+    groups = phase_groups(bench, 512)
+    await bench.run()
+    problems = []
+    for group, target in groups:
+        runs = clean(bench, group, problems)
+        if runs and runs[0]["frame"] != target:
+            problems.append(f"group {group.index}: target frame {runs[0]['frame']}, "
+                            f"bench built for frame {target}")
+        seen = bench.instance_lag(group, target)
+        if seen != 512:
+            problems.append(f"group {group.index}: bench built a lag of {seen} at frame "
+                            f"{target}, not 512")
+    finish(bench, problems)
+
+
+@cocotb.test()
+async def lag_over_limit_each_phase(dut):
+    bench = InstAlignBench(dut, seed=310)
+    groups = phase_groups(bench, 513)
+    await bench.run()
+    problems = []
+    for group, target in groups:
+        seen = bench.instance_lag(group, target)
+        if first_target(bench, group) != target or seen != 513:
+            problems.append(f"group {group.index}: first target frame "
+                            f"{first_target(bench, group)} with a lag of {seen}, bench built "
+                            f"frame {target} with a lag of 513")
+            continue
+        window = bench.lag_window(group, target, 513)
+        alarms = bench.skew_alarms[group.index]
+        if not [c for c in alarms if window[0] <= c <= window[1] + STOP_SLACK]:
+            problems.append(f"group {group.index}: no skew alarm between the 513th block at "
+                            f"cycle {window[0]} and the last target OH block at cycle "
+                            f"{window[1]}, alarms at {alarms[:4]}")
+        # a later target of another phase can give a lag of 512, which must pass
+        for run in bench.episodes(group, problems):
+            lag = bench.instance_lag(group, run["frame"])
+            if run["frame"] == target or lag is None or lag > 512:
+                problems.append(f"group {group.index}: output at cycle {run['cycle']} from "
+                                f"frame {run['frame']} with a lag of {lag}")
+    finish(bench, problems)
+
+
 # MEMBER LOSS AND TEARDOWN
 @cocotb.test()
 async def member_loss(dut):
