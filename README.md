@@ -143,9 +143,9 @@ reduced size sets.
 | Latency, lane input to block output, excluding the decoder port | at most 64 cycles | 23 to 25 cycles | `make test` (test_bringup_100g, test_lane_side) |
 | Lock time after the last lane turns valid, m = 4 | four marker periods (693 cycles) | 647 to 656 cycles | `make test` (test_bringup_100g, test_lane_side) |
 | Blocks lost or duplicated at full load, every PHY kind | none | none | `make test` (test_full_load) |
-| Cells, registers, macros (full size, slow corner) | | 458,053 cells, 95,313 registers, 193 fakeregfile_128x64 | `make synth` |
-| Setup slack at 450 MHz (2222 ps), layout estimate | at least 0 | +22.9 ps | `make synth` |
-| Setup slack at 450 MHz, ideal clock, worst unit | at least 0 | +26.8 ps in kpf_csr, +152.6 ps in kpf_inst_align | `make synth` |
+| Cells, registers, macros (full size, slow corner) | | 466,173 cells, 97,385 registers, 193 fakeregfile_128x64 | `make synth` |
+| Setup slack at 450 MHz (2222 ps), layout estimate | at least 0 | +20.6 ps | `make synth` |
+| Setup slack at 450 MHz, ideal clock, worst unit | at least 0 | +95.7 ps in kpf_csr, +165.6 ps in kpf_inst_align | `make synth` |
 | Line and branch coverage | 90% each | 99.7% lines, 97.7% branches | `make coverage coverage-check` |
 | Proofs at small sizes | deskew release, lane map permutation, instance FIFO order | all proven, depths in formal/, and the deskew alignment alarm proven unreachable from legal lane inputs | `make formal` |
 | Mutants | every one killed or proven equivalent, at most two waived | 29 of 30 killed, M19 proven equivalent, none waived | `make mutants` |
