@@ -4,7 +4,10 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and got only the requirements and the plan. They worked concrete cases through
 it and reported the faults they could show. A second reading of the plan and
-the requirements added three more cases (S1 to S3). The table keeps each
+the requirements added three more cases (S1 to S3). The timing redesign of
+the instance alignment, which decodes the group shape into registers and
+flushes the slot FIFOs one cycle after an abort, got the same review and
+added R1. The table keeps each
 finding, its fix and the test or run that covers it. Every covering test
 named here runs in ``make test``.
 
@@ -124,3 +127,18 @@ named here runs in ``make test``.
        and the data path holds its copy of the configuration while the
        register flag is set.
      - test_review_cases.S3ResetWithLaneEvents.
+   * - R1
+     - A bonded 2 x 100G group at m = 4 with the second PHY 555 cycles late
+       has an instance lag of 512 at a target frame that is 2 mod 3. Three
+       cycles into RUN the leading slot FIFO held 513 blocks, its full
+       capacity, and a push with nothing to pop was taken as an overflow, so
+       the group was silenced at a lag that must pass. The fault predates the
+       redesign.
+     - medium
+     - A third skid entry gives each slot FIFO 514 entries, and the counted
+       lag still alarms at 513. A top-level test at that phase still fails,
+       because the count of the design reaches 513 there while the lag of
+       the interface specification is 512. It is listed as a known failure.
+     - instance alignment unit tests lag_at_limit_each_phase and
+       lag_over_limit_each_phase, test_inst_skew.InstanceLag512Phase0,
+       Phase1 and Phase2 (known failure) and InstanceLag513Phase2.
