@@ -325,7 +325,8 @@ Results
 We ran ``make coverage`` with seed 1, which runs every module of
 ``dv/tests`` and ``dv/unit`` under Verilator, and the top-level modules once
 more with ``kpf_env.cover_hook`` for the cover points. Every test passed on
-both runs. The five ``test_cov_*`` modules were written to close the holes
+both runs except test_inst_skew.InstanceLag512Phase2, a listed known
+failure. The five ``test_cov_*`` modules were written to close the holes
 that the first run left, and they also pass on the simulator. The figures
 below are after the exclusions.
 
@@ -383,9 +384,9 @@ below are after the exclusions.
      - 286/286
      - 100.0
    * - ``kpf_inst_align_fifo.sv``
-     - 60/60
+     - 61/61
      - 100.0
-     - 152/152
+     - 156/156
      - 100.0
    * - ``kpf_inst_align_grp.sv``
      - 69/69
@@ -393,10 +394,10 @@ below are after the exclusions.
      - 154/154
      - 100.0
    * - ``kpf_lane_deskew.sv``
-     - 185/188
-     - 98.4
-     - 94/97
-     - 96.9
+     - 188/188
+     - 100.0
+     - 97/97
+     - 100.0
    * - ``kpf_lane_deskew_fifo.sv``
      - 99/99
      - 100.0
@@ -408,9 +409,9 @@ below are after the exclusions.
      - 90/90
      - 100.0
    * - ``kpf_oh_extract.sv``
-     - 201/201
+     - 199/199
      - 100.0
-     - 42/42
+     - 46/46
      - 100.0
    * - ``kpf_oh_extract_crc.sv``
      - 23/23
@@ -433,32 +434,18 @@ below are after the exclusions.
      - 0/0
      - -
    * - Total
-     - 1735/1741
-     - 99.7
-     - 3367/3445
-     - 97.7
+     - 1737/1740
+     - 99.8
+     - 3378/3453
+     - 97.8
 
 All 175 bins of the cover points were hit. One more bin, the alignment alarm
 of ``kpf.irq.cause``, is excluded in ``dv/coverage/cover_exclusions.txt``
 because the proof above shows it cannot be hit.
 
-The table and the list below were measured before the alignment alarm was
-excluded and before the disable path of ``kpf_oh_extract.sv`` was moved into
-its next-state logic. ``make coverage`` has not been run since.
-
-The points that stay unhit are:
-
-- ``kpf_am_lock.sv`` line 426 under the marker lock testbench, where no test
-  makes the second confirmation fail (test_cov_lock.ThirdMarkerBad does so
-  at the top level),
-- ``kpf_am_lock.sv`` line 471, a load with no shift, and lines 516 and 517,
-  lock taken with no output marker in the same cycle, which no test aims at,
-- ``kpf_deinterleave.sv`` lines 57 to 59, 87 to 89, 126 to 130 and 182 to
-  188 under the deinterleave testbench, which never disables slots 4 to 7
-  out of reset,
-- ``kpf_lane_deskew.sv`` lines 276, 277, 352, 353, 379 and 380, the
-  alignment alarm, which is now excluded (lines 276, 277, 354, 355, 381 and
-  382 after the assertion was added),
-- ``kpf_pkg.sv`` lines 81 and 82, the function ``kind_q``, which never runs
-  in simulation.
+The lines that stay unhit are ``kpf_am_lock.sv`` line 518, lock taken
+with no output marker in the same cycle, which no test aims at, and
+``kpf_pkg.sv`` lines 82 and 83, the function ``kind_q``, which never runs in
+simulation. Branches that stay unhit are listed in the annotated sources
+that ``make coverage`` writes to ``build/coverage/annotated``.
 
