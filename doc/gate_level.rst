@@ -106,19 +106,20 @@ that it starts where the internal resets take hold.
 Results
 -------
 
-The netlist was written by ``make synth`` from the RTL as committed here
-(458,689 cells, 193 macros). Each run was made once, with seed 1, on two
-threads of a shared machine. Both checks gave the same cycle counts on the
-netlist as on the RTL. For example, the bring-up started its blocks at cycle
-2,699 with MFAS 77 on both, and the reset check reached RUN 2,322 cycles
-after the enable on both.
+Both checks were first run on the netlist of an earlier RTL (458,689 cells,
+193 macros), before the timing redesign of the instance alignment and the
+third skid entry of its slot FIFOs. Each run was made once, with seed 1, on
+two threads of a shared machine. Both checks gave the same cycle counts on
+the netlist as on the RTL. For example, the bring-up started its blocks at
+cycle 2,699 with MFAS 77 on both, and the reset check reached RUN 2,322
+cycles after the enable on both.
 
 .. list-table::
    :header-rows: 1
 
    * - Check
      - RTL with macros (``make gate-rtl``)
-     - Netlist (``make gate``)
+     - Earlier netlist (``make gate``)
    * - ``test_bringup_100g.BringupM4``
      - passed, 3,293 blocks compared, none lost, duplicated or corrupt,
        11 s of simulation
@@ -129,10 +130,13 @@ after the enable on both.
      - passed, 3,829 cycles, no unknown sample, 29 min of simulation,
        30 min with the build
 
-The two netlist runs were made as the two result targets of ``make gate``,
-one after the other, and its summary step then read both (2 passed, 0
-failed). ``make gate`` has not been run as one command. A netlist run held
-6.4 GB of memory and simulated about 2 cycles a second.
+On the netlist of the current RTL (466,173 cells, 193 macros), ``make gate``
+was run with three simulator threads a check. The reset check passed, with
+3,829 cycles, no unknown output sample and RUN 2,322 cycles after the
+enable, in 35 min of simulation. The bring-up on that netlist had reached
+cycle 2,772 of about 6,000, in RUN, when these notes were written, and has no
+result yet.
 
-``GATE_NETLIST`` can name another netlist with the same ports, such as a
-routed one.
+A netlist run held about 6.4 GB of memory and simulated about 2 cycles a
+second. ``GATE_NETLIST`` can name another netlist with the same ports, such
+as a routed one.

@@ -42,99 +42,23 @@ of 257-bit blocks with their overhead checked. The line format is our own
 | `dv/env/` | pyuvm environment |
 | `dv/tests/` | top-level cocotb tests and the model's own tests |
 | `dv/unit/` | unit testbenches of marker lock, deinterleave and instance alignment |
-| `doc/` | format, interface, design review and test plan |
+| `dv/gate/` | RAM macro model and the reset check of the gate-level runs |
+| `doc/` | format, interface, design review, test plan, layout and gate-level notes |
 | `sw/` | register header for software |
 | `syn/` | timing constraints and the synthesis report reader |
 | `formal/` | small-size proofs |
 | `pnr/` | layout settings, unit sizes, flow hooks and the layout summary |
+| `mutants/` | the table of deliberate test bugs, its draw and its runner |
 | `tools/` | everything that names the team's tools, see `tools/README.rst` |
 
 ## Running
 
 The test command is `make lint test elab`, which `.ci/run` calls after
-installing the Python packages. Other targets are `make coverage`,
-`make synth`, `make formal`, `make mutants` and `make pnr`. tools/README.rst gives the
-tool that runs each step and their versions.
-
-## Place and route
-
-`make pnr` is the release check of the layout. It synthesizes every unit as
-its own top, lays it out on ASAP7 with the stock OpenROAD flow scripts and
-proves the routed netlist equal to the unit's RTL. `pnr/config.mk` holds the
-flow settings of every unit, and `syn/kpf_rx_framer.sdc` the constraints
-(2222 ps, minimum and maximum delays on every port). Each unit is timed at
-the slow (WC) and fast (BC) corners. `make pnr PNR_UNITS='am_lock csr'` runs
-a subset, and tools/README.rst names the tool of each step. The run ends with one line per unit, and it fails if any unit
-misses any of these checks:
-
-- every net routed and no DRC violation left by the router,
-- no negative setup or hold slack at either corner,
-- the routed netlist proved equal to the RTL, with the RAM macros compared at
-  their pins.
-
-The full design is about 459,000 cells with 193 RAM macros, so it is laid
-out unit by unit. A unit under 40,000 cells at full size is laid out at full
-size, and a larger one at a reduced size set by its parameters, with its RTL
-otherwise unchanged. The cell counts below come from synthesis of each unit
-alone.
-
-| Unit | Cells at full size | Size laid out |
-|---|---|---|
-| kpf_am_lock | 5,229 | full (one lane) |
-| kpf_lane_deskew | 61,859 | LANES=8, FIFO_DEPTH=128, LAG_MAX=128 (8 macros) |
-| kpf_lane_xbar | 63,467 | LANES=16 |
-| kpf_dec_port | 13,821 | full (1 macro) |
-| kpf_deinterleave | 8,056 | full (one slot, SLOT=0) |
-| kpf_oh_extract | 3,072 | full (one slot) |
-| kpf_inst_align | 39,807 with 160 macros | SLICES=2, FIFO_DEPTH=128, LAG_MAX=128 |
-| kpf_csr | 22,391 | full |
-| kpf_cfg_sync | 1,189 | full |
-| kpf_reset_sync | 6 | full |
-
-kpf_inst_align is under 40,000 cells but holds 160 macros, which would need a
-die many times larger than any other unit. It runs with two slots and
-128-block FIFOs (10 macros).
-
-Some settings need a note:
-
-- The RAM macros are placed in two columns at the left and right core edges
-  with their pins facing inward (`pnr/macros.tcl`). Where the macro placer
-  put them inside the die, the router left over a thousand spacing faults at
-  their M4 pins.
-- Hold is repaired by the flow. A unit with thousands of registered inputs
-  (kpf_dec_port) needs more hold buffers than the flow's repair inserts, so
-  `pnr/hold.tcl` repeats the repair after clock tree synthesis without that
-  limit.
-- Pins go on M4 and M6 (horizontal) and M5 and M7 (vertical), one track
-  apart, because kpf_deinterleave (2,404 ports) and kpf_dec_port (8,498)
-  have more ports than one layer each way holds around their dies.
-- At a reduced size, kpf_lane_deskew reads a per-slice array with a slice
-  index that can pass its end. The RTL leaves that read open (x), so its
-  equivalence check takes x as don't care, and the summary says so.
-
-The last `make pnr` gave these figures (slack in ps, cells and area without
-fill, decap and tap cells). Every unit that ran has no DRC violation left by
-the router, no unrouted net, and a routed netlist proved equal to its RTL.
-
-| Unit | Cells | Macros | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC |
-|---|---|---|---|---|---|---|---|
-| kpf_am_lock | 5,905 | 0 | 782.0 | 695.6 | 37.7 | 1126.2 | 5.8 |
-| kpf_lane_deskew | 21,647 | 8 | 5101.5 | 760.5 | 42.9 | 1235.9 | 6.9 |
-| kpf_lane_xbar | 33,423 | 0 | 5089.0 | 1098.3 | 33.9 | 1293.7 | 6.2 |
-| kpf_dec_port | 50,114 | 1 | 5505.5 | 799.0 | 42.0 | 1178.5 | 8.4 |
-| kpf_deinterleave | 10,521 | 0 | 1550.1 | 1019.9 | 43.0 | 1277.6 | 7.9 |
-| kpf_oh_extract | 4,784 | 0 | 716.0 | 611.0 | 33.6 | 1218.5 | 5.1 |
-| kpf_inst_align | not run | | | | | | |
-| kpf_csr | 28,672 | 0 | 3863.2 | 35.3 | 56.3 | 457.3 | 17.9 |
-| kpf_cfg_sync | 2,898 | 0 | 341.0 | 1253.4 | 20.0 | 1383.0 | 11.0 |
-| kpf_reset_sync | 11 | 0 | 1.4 | 1309.7 | 16.2 | 1412.9 | 11.3 |
-
-The cell count of kpf_dec_port includes about 27,000 hold buffers on its
-registered decoder inputs. Their minimum input delay of 40 ps is taken from
-the clock edge at the port, while the registers see the latency of the clock
-tree, so each input path is padded by about that latency. kpf_inst_align stops at synthesis, because its
-RTL does not yet have the SLICES, FIFO_DEPTH and LAG_MAX parameters that its
-reduced size sets.
+installing the Python packages. CI also runs `make formal`, `make coverage`,
+`make coverage-check` and `make mutants`. `make synth` synthesizes and times
+the full design. `make pnr` is the release check of layout, equivalence and
+gate-level runs (doc/layout.rst and doc/gate_level.rst), and it runs outside
+CI. tools/README.rst gives the tool that runs each step and their versions.
 
 ## Measured results
 
@@ -144,24 +68,87 @@ reduced size sets.
 | Lock time after the last lane turns valid, m = 4 | four marker periods (693 cycles) | 647 to 656 cycles | `make test` (test_bringup_100g, test_lane_side) |
 | Blocks lost or duplicated at full load, every PHY kind | none | none | `make test` (test_full_load) |
 | Cells, registers, macros (full size, slow corner) | | 466,173 cells, 97,385 registers, 193 fakeregfile_128x64 | `make synth` |
-| Setup slack at 450 MHz (2222 ps), layout estimate | at least 0 | +20.6 ps | `make synth` |
-| Setup slack at 450 MHz, ideal clock, worst unit | at least 0 | +95.7 ps in kpf_csr, +165.6 ps in kpf_inst_align | `make synth` |
-| Line and branch coverage | 90% each | 99.7% lines, 97.7% branches | `make coverage coverage-check` |
+| Setup slack at 450 MHz (2222 ps), layout estimate | at least 0 | +20.6 ps (pwdata_i to pslverr_o) | `make synth` |
+| Setup slack at 450 MHz, ideal clock, every unit | at least 0 | +95.7 ps worst (kpf_csr), kpf_inst_align +165.6 ps | `make synth` |
+| Line and branch coverage | 90% each | 99.8% lines (1737/1740), 97.8% branches (3378/3453), 175 of 175 cover-point bins | `make coverage coverage-check` |
 | Proofs at small sizes | deskew release, lane map permutation, instance FIFO order | all proven, depths in formal/, and the deskew alignment alarm proven unreachable from legal lane inputs | `make formal` |
-| Mutants | every one killed or proven equivalent, at most two waived | 29 of 30 killed, M19 proven equivalent, none waived | `make mutants` |
-| Layout at 450 MHz, WC and BC corners | every net routed, no DRC violation, no negative slack, routed netlist equal to the RTL | 9 of 10 units pass, worst setup +35.3 ps (kpf_csr, WC), worst hold +5.1 ps (kpf_oh_extract, BC), kpf_inst_align not run | `make pnr` |
+| Mutants | every one killed or proven equivalent, at most two waived | 30 rows (M06 left with its line, M31 drawn in its place): 29 killed, 5 of them by another existing test named in the table, M19 proven equivalent, none waived | `make mutants` |
+| Gate-level runs of the synthesized netlist | one top-level test passes, every control output known after reset | current netlist: reset check passed with no unknown output. Bring-up at m = 4 passed on the netlist of an earlier RTL and had not finished on the current one (doc/gate_level.rst) | `make gate` (part of `make pnr`) |
+
+Layout at 450 MHz, every unit at the WC and BC corners. Slack is in ps, and
+cells and area leave out fill, decap and tap cells. doc/layout.rst says why
+each unit runs at its size. Every unit has every net routed. The rows come
+from `make pnr PNR_GATE=0` on the RTL of this commit. kpf_inst_align was
+laid out again alone after its slot FIFO change, and the RTL of the other
+units has not changed since their run.
+
+| Unit | Size | Cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Target |
+|---|---|---|---|---|---|---|---|---|---|---|
+| kpf_am_lock | full | 5,905 | 782.0 | 695.6 | 37.7 | 1126.2 | 5.8 | 0 | equivalent | `make pnr` |
+| kpf_lane_deskew | LANES=8, FIFO_DEPTH=128, LAG_MAX=128 | 20,690 | 5018.6 | 694.0 | 44.1 | 1273.0 | 7.9 | 0 | equivalent | `make pnr` |
+| kpf_lane_xbar | LANES=16 | 33,423 | 5089.0 | 1098.3 | 33.9 | 1293.7 | 6.2 | 0 | equivalent | `make pnr` |
+| kpf_dec_port | full | 50,114 | 5505.5 | 799.0 | 42.0 | 1178.5 | 8.4 | 0 | equivalent | `make pnr` |
+| kpf_deinterleave | full | 10,521 | 1550.1 | 1019.9 | 43.0 | 1277.6 | 7.9 | 0 | equivalent | `make pnr` |
+| kpf_oh_extract | full | 4,746 | 715.5 | 546.8 | 31.6 | 1154.2 | 5.5 | 0 | equivalent | `make pnr` |
+| kpf_inst_align | SLICES=2, FIFO_DEPTH=128, LAG_MAX=128 | 23,795 | 5537.0 | 186.8 | 21.2 | 916.1 | 11.2 | 0 | equivalent | `make pnr` |
+| kpf_csr | full | 28,672 | 3863.2 | 35.3 | 56.3 | 457.3 | 17.9 | 0 | equivalent | `make pnr` |
+| kpf_cfg_sync | full | 2,898 | 341.0 | 1253.4 | 20.0 | 1383.0 | 11.0 | 0 | equivalent | `make pnr` |
+| kpf_reset_sync | full | 11 | 1.4 | 1309.7 | 16.2 | 1412.9 | 11.3 | 0 | equivalent | `make pnr` |
+
+## Release
+
+Release 1.0 is not declared. `.ci/run` passes, every unit passes its layout
+and equivalence checks in `make pnr`, and the reset check from unknown state
+passes on the current netlist. The release is held back by the first known
+issue below, a skew alarm at an instance lag that must pass, and by the
+gate-level bring-up on the current netlist, which was still running. The
+VERSION register already reads 0x0001_0000 (1.0), the value the release
+will carry.
 
 ## Known issues
 
-- Mutant M06 of mutants/table.csv names a line of kpf_inst_align that is
-  gone, because the port select now compares the registered one-hot groups
-  of two slots. `make mutants` fails on that row until the mutant is drawn
-  again, so the mutant figure above is from before that change.
+- test_inst_skew.InstanceLag512Phase2 fails and is listed in
+  dv/known_failures.txt. A bonded 2 x 100G group at m = 4 with the second PHY
+  555 cycles late has an instance lag of 512 by the interface specification
+  at a target frame that is 2 mod 3. The counted lag of kpf_inst_align
+  reaches 513 there before the late slot starts, so the skew alarm silences
+  the group at a lag that must pass. The other two frame phases pass, and so
+  does lag 513 at this phase. The slot FIFOs got a third skid entry for the
+  same case (an overflow at 513 entries, shown by a review), which the unit
+  tests lag_at_limit_each_phase and lag_over_limit_each_phase cover. Why the
+  count and the specification's lag differ by one block at this phase has
+  not been found. We suspect, without proof, the symbol re-phase of the lane
+  deskew, whose latency can depend on where in a lane word a PHY's anchor
+  marker falls, so that two PHYs anchored at different frame phases reach the
+  instance FIFOs one cycle apart.
+- The proof that the lane deskew alignment alarm never fires runs at 8 lanes
+  with 4-deep FIFOs. It assumes that a locked lane tags its markers at the
+  positions its period counter predicts and that every lane of a home slice
+  has the same m. Both are argued from kpf_am_lock, kpf_lane_xbar and the
+  registers, not proven. The proof takes about 5 minutes of `make formal`.
 - Mutant M19 survives its test and is proven equivalent (a 3-bit counter
   that counts down from 0 reaches 4 in the same four steps). The proof takes
   about 21 minutes, so `make mutants` uses the recorded verdict and
   `python3 mutants/prove.py M19` reruns it outside CI.
-- `make pnr` fails on kpf_inst_align, which stops at synthesis because its
-  RTL does not yet have the SLICES, FIFO_DEPTH and LAG_MAX parameters of its
-  reduced size. The other nine units pass. A gate-level run from unknown
-  state is not built.
+- About 27,000 of the 50,114 cells of the kpf_dec_port layout are hold
+  buffers on its registered inputs, because the minimum input delay of the
+  SDC is taken from the clock edge at the port. A chip-level budget for the
+  decoder interface is needed.
+- The thinnest timing margins are the combinational path from pwdata_i to
+  pslverr_o (+20.6 ps on the layout estimate of `make synth`, +35.3 ps at WC
+  in the kpf_csr layout) and hold at the BC corner (+5.5 ps worst, in
+  kpf_oh_extract).
+- The equivalence check of `make pnr` leaves registers free rather than
+  paired one to one.
+- The gate-level runs use the synthesized netlist at zero delay, not a routed
+  netlist, and take about an hour. Each reset alone from unknown state leaves
+  some outputs unknown, because the specification gives no outputs for a
+  domain that was never reset, so `make gate` tries each reset alone only
+  after both have been through a reset (doc/gate_level.rst).
+- SEED does not change the stimulus of a top-level test, because every test
+  class fixes its own seed.
+- The target frames of the InstanceLag512Phase tests and of the unit tests
+  lag_at_limit_each_phase and lag_over_limit_each_phase were read from
+  simulation, because the model does not predict when a group aligns. The
+  tests check them and fail if alignment moves to another frame.
+- The instance skew tests and some corner tests measure no latency.
