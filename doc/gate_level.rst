@@ -133,9 +133,10 @@ cycles after the enable on both.
 On the netlist of the current RTL (466,173 cells, 193 macros), ``make gate``
 was run with three simulator threads a check. The reset check passed, with
 3,829 cycles, no unknown output sample and RUN 2,322 cycles after the
-enable, in 35 min of simulation. The bring-up on that netlist had reached
-cycle 2,772 of about 6,000, in RUN, when these notes were written, and has no
-result yet.
+enable, in 35 min of simulation. The bring-up passed on that netlist with
+3,293 blocks compared, none lost, duplicated or corrupt, starting at cycle
+2,699 with MFAS 77 as on the RTL, in 62 min of simulation. The summary of
+``make gate`` read both results (2 passed, 0 failed).
 
 A netlist run held about 6.4 GB of memory and simulated about 2 cycles a
 second. ``GATE_NETLIST`` can name another netlist with the same ports, such

@@ -73,7 +73,7 @@ CI. tools/README.rst gives the tool that runs each step and their versions.
 | Line and branch coverage | 90% each | 99.8% lines (1737/1740), 97.8% branches (3378/3453), 175 of 175 cover-point bins | `make coverage coverage-check` |
 | Proofs at small sizes | deskew release, lane map permutation, instance FIFO order | all proven, depths in formal/, and the deskew alignment alarm proven unreachable from legal lane inputs | `make formal` |
 | Mutants | every one killed or proven equivalent, at most two waived | 30 rows (M06 left with its line, M31 drawn in its place): 29 killed, 5 of them by another existing test named in the table, M19 proven equivalent, none waived | `make mutants` |
-| Gate-level runs of the synthesized netlist | one top-level test passes, every control output known after reset | current netlist: reset check passed with no unknown output. Bring-up at m = 4 passed on the netlist of an earlier RTL and had not finished on the current one (doc/gate_level.rst) | `make gate` (part of `make pnr`) |
+| Gate-level runs of the synthesized netlist | one top-level test passes, every control output known after reset | both passed on the current netlist: bring-up at m = 4 with 3,293 blocks compared, none lost, duplicated or corrupt, and the reset check with no unknown output (doc/gate_level.rst) | `make gate` (part of `make pnr`) |
 
 Layout at 450 MHz, every unit at the WC and BC corners. Slack is in ps, and
 cells and area leave out fill, decap and tap cells. doc/layout.rst says why
@@ -99,11 +99,10 @@ units has not changed since their run.
 
 Release 1.0 is not declared. `.ci/run` passes, every unit passes its layout
 and equivalence checks in `make pnr`, and the reset check from unknown state
-passes on the current netlist. The release is held back by the first known
-issue below, a skew alarm at an instance lag that must pass, and by the
-gate-level bring-up on the current netlist, which was still running. The
-VERSION register already reads 0x0001_0000 (1.0), the value the release
-will carry.
+and the bring-up pass on the current netlist (`make gate`). The release is
+held back by the first known issue below, a skew alarm at an instance lag
+that must pass. The VERSION register already reads 0x0001_0000 (1.0), the
+value the release will carry.
 
 ## Known issues
 
@@ -141,7 +140,8 @@ will carry.
 - The equivalence check of `make pnr` leaves registers free rather than
   paired one to one.
 - The gate-level runs use the synthesized netlist at zero delay, not a routed
-  netlist, and take about an hour. Each reset alone from unknown state leaves
+  netlist, and take about an hour (the bring-up took 62 minutes of
+  simulation). Each reset alone from unknown state leaves
   some outputs unknown, because the specification gives no outputs for a
   domain that was never reset, so `make gate` tries each reset alone only
   after both have been through a reset (doc/gate_level.rst).
