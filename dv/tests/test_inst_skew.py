@@ -4,7 +4,6 @@ import random
 import pyuvm
 
 from kpf_env.base_test import KpfBaseTest
-from kpf_env.env import DRAIN_CYCLES
 from kpf_env.regs import GroupStatus
 from kpf_env.scenario import (
     GroupSetup,
@@ -257,23 +256,7 @@ class FramePhase:
 
     async def start(self, scenario, require_output=True):
         # The lanes run before the enable here, to place the target frame.
-        env = self.env
-        self.scenario = scenario
-        scenario.start_cycle = lambda: env.lanes.start_cycle
-        bound = (math.ceil(scenario.frames * scenario.period_cycles) + self.enable_delay
-                 + 2 * DRAIN_CYCLES * len(scenario.groups) + 3000)
-        for group in scenario.groups:
-            self.logger.info(f"seed {self.seed}, {group.describe()}")
-        self.logger.info(f"{scenario.frames} frames, DEC_LATENCY {self.dec_latency}, bound {bound} cycles")
-        env.watchdog.arm(bound)
-        await self.setup_dut()
-        self.watches = [self.attach(group, frames=0, latency=self.check_latency, restarts=True,
-                                    silent=not require_output) for group in scenario.groups]
-        scenario.build_line()
-        self.start_traffic()
-        await self.wait_cycles(self.enable_delay)
-        for group in scenario.groups:
-            await self.enable(group)
+        await super().start(scenario, require_output, enable_after=self.enable_delay)
 
     async def note_target(self, part):
         """Find the target frame from the first slot's MFAS around the end of WAIT."""

@@ -501,12 +501,16 @@ class KpfBaseTest(pyuvm.uvm_test):
         self.env.watchdog.disarm()
         return True
 
-    async def start(self, scenario, require_output=True):
-        """Enable every group of a scenario and compare each run by run, with no target."""
+    async def start(self, scenario, require_output=True, enable_after=None):
+        """Enable every group of a scenario and compare each run by run, with no target.
+
+        With enable_after, the lanes start first and the groups are enabled
+        that many cycles later.
+        """
         env = self.env
         self.scenario = scenario
         scenario.start_cycle = lambda: env.lanes.start_cycle
-        bound = (math.ceil(scenario.frames * scenario.period_cycles)
+        bound = (math.ceil(scenario.frames * scenario.period_cycles) + (enable_after or 0)
                  + 2 * DRAIN_CYCLES * len(scenario.groups) + 3000)
         for group in scenario.groups:
             self.logger.info(f"seed {self.seed}, {group.describe()}")
@@ -515,10 +519,15 @@ class KpfBaseTest(pyuvm.uvm_test):
         await self.setup_dut()
         self.watches = [self.attach(group, frames=0, latency=self.check_latency, restarts=True,
                                     silent=not require_output) for group in scenario.groups]
-        for group in scenario.groups:
-            await self.enable(group)
+        if enable_after is None:
+            for group in scenario.groups:
+                await self.enable(group)
         scenario.build_line()
         self.start_traffic()
+        if enable_after is not None:
+            await self.wait_cycles(enable_after)
+            for group in scenario.groups:
+                await self.enable(group)
 
     async def compare_groups(self):
         """Compare compare_frames of each group of make_scenario() in one run, then disable them."""
