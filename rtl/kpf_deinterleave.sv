@@ -9,6 +9,7 @@ module kpf_deinterleave
     input  kpf_slice_cfg_t                  slice_cfg_i,
     input  kpf_dec_word_t  [ NUM_LANES-1:0] word_i,
     input  kpf_phy_ctl_t   [NUM_SLICES-1:0] phy_ctl_i,
+    input  kpf_row_pad_t   [NUM_SLICES-1:0] row_pad_i,
     output kpf_blk_t                        blk_o,
     output logic                            teardown_o
 );
@@ -34,6 +35,7 @@ module kpf_deinterleave
   // LANE SELECT
   kpf_dec_word_t [NUM_KINDS-1:0][LANES_PER_SLICE-1:0] candidate;
   logic          [NUM_KINDS-1:0]                      candidate_teardown;
+  kpf_row_pad_t  [NUM_KINDS-1:0]                      candidate_pad;
 
   for (genvar kind = 0; kind < NUM_KINDS; kind++) begin : g_kind
     localparam int unsigned Q = int'(kind_q(kpf_kind_e'(kind), SLICE_IDX_W'(SLOT)));
@@ -45,21 +47,26 @@ module kpf_deinterleave
     end
 
     assign candidate_teardown[kind] = phy_ctl_i[HOME].teardown;
+    assign candidate_pad[kind] = row_pad_i[HOME];
   end
 
   kpf_dec_word_t [LANES_PER_SLICE-1:0] lane_q;
   logic                                teardown_q;
+  kpf_row_pad_t                        pad_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lane_q     <= '0;
       teardown_q <= 1'b0;
+      pad_q      <= '0;
     end else if (!enable) begin
       lane_q     <= '0;
       teardown_q <= 1'b0;
+      pad_q      <= '0;
     end else begin
       lane_q     <= candidate[slice_cfg_i.kind];
       teardown_q <= candidate_teardown[slice_cfg_i.kind];
+      pad_q      <= candidate_pad[slice_cfg_i.kind];
     end
   end
 
@@ -168,6 +175,7 @@ module kpf_deinterleave
   logic [SYM_COUNT_W-1:0] count_q;
   logic [    IN_SYMS-1:0] err_q;
   logic                   marker_q;
+  logic [  SYM_POS_W-1:0] first_row_q;
   logic                   flush_q;
   logic                   teardown_pulse_q;
 
@@ -177,6 +185,7 @@ module kpf_deinterleave
       count_q          <= '0;
       err_q            <= '0;
       marker_q         <= 1'b0;
+      first_row_q      <= '0;
       flush_q          <= 1'b0;
       teardown_pulse_q <= 1'b0;
     end else if (!enable) begin
@@ -184,6 +193,7 @@ module kpf_deinterleave
       count_q          <= '0;
       err_q            <= '0;
       marker_q         <= 1'b0;
+      first_row_q      <= '0;
       flush_q          <= 1'b0;
       teardown_pulse_q <= 1'b0;
     end else begin
@@ -191,23 +201,26 @@ module kpf_deinterleave
       count_q          <= SYM_COUNT_W'({num_rows, 2'b00});
       err_q            <= sym_err;
       marker_q         <= marker;
+      first_row_q      <= first_row;
       flush_q          <= teardown_q;
       teardown_pulse_q <= teardown_q && !teardown_seen_q;
     end
   end
 
   kpf_deinterleave_gearbox u_gearbox (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .enable_i  (enable),
-      .flush_i   (flush_q),
-      .teardown_i(teardown_pulse_q),
-      .data_i    (chunk_q),
-      .count_i   (count_q),
-      .err_i     (err_q),
-      .marker_i  (marker_q),
-      .blk_o     (blk_o),
-      .teardown_o(teardown_o)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .enable_i   (enable),
+      .flush_i    (flush_q),
+      .teardown_i (teardown_pulse_q),
+      .data_i     (chunk_q),
+      .count_i    (count_q),
+      .err_i      (err_q),
+      .marker_i   (marker_q),
+      .first_row_i(first_row_q),
+      .row_pad_i  (pad_q),
+      .blk_o      (blk_o),
+      .teardown_o (teardown_o)
   );
 
   // CHECKS
@@ -235,6 +248,9 @@ module kpf_deinterleave
   `KPF_ASSERT(
       a_no_marker_inside_marker,
       (lane_q[0].valid && !teardown_q && (phase_q != PHASE_PAYLOAD)) |-> !lane_q[0].mtag.present)
+  // The deskew changes a PHY's pads only at its next start, long after the
+  // teardown has taken the slot out of frame.
+  `KPF_ASSERT(a_pads_held_in_frame, in_frame_q && enable |=> $stable(pad_q))
   `KPF_ASSERT(a_quiet_while_disabled, !enable |=> (!blk_o.valid && !teardown_o))
   `KPF_COVER(c_marker_in_frame, marker && in_frame_q)
 

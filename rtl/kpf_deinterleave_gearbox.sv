@@ -6,17 +6,19 @@ module kpf_deinterleave_gearbox
     localparam int unsigned IN_W        = IN_SYMS * SYM_W,
     localparam int unsigned SYM_COUNT_W = $clog2(IN_SYMS + 1)
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic                       enable_i,
-    input  logic                       flush_i,     // clears the gearbox, level
-    input  logic                       teardown_i,  // passed on in stream order
-    input  logic     [       IN_W-1:0] data_i,
-    input  logic     [SYM_COUNT_W-1:0] count_i,
-    input  logic     [    IN_SYMS-1:0] err_i,
-    input  logic                       marker_i,    // frame ends after this chunk
-    output kpf_blk_t                   blk_o,
-    output logic                       teardown_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           enable_i,
+    input  logic                           flush_i,      // clears the gearbox, level
+    input  logic                           teardown_i,   // passed on in stream order
+    input  logic         [       IN_W-1:0] data_i,
+    input  logic         [SYM_COUNT_W-1:0] count_i,
+    input  logic         [    IN_SYMS-1:0] err_i,
+    input  logic                           marker_i,     // frame ends after this chunk
+    input  logic         [  SYM_POS_W-1:0] first_row_i,  // lane word row of chunk row 0
+    input  kpf_row_pad_t                   row_pad_i,
+    output kpf_blk_t                       blk_o,
+    output logic                           teardown_o
 );
 
   `include "kpf_assert.svh"
@@ -25,6 +27,7 @@ module kpf_deinterleave_gearbox
   localparam int unsigned BUF_W = HOLD_W + IN_W;  // partial block and one chunk, 496 bits
   localparam int unsigned FILL_W = $clog2(BUF_W + 1);
   localparam int unsigned FINE_W = 4;
+  localparam int unsigned ROW_BITS = LANES_PER_SLICE * SYM_W;
 
   // FILL CONTROL
   // The fill loop only does arithmetic on counts. The data follows one and
@@ -56,6 +59,22 @@ module kpf_deinterleave_gearbox
   for (genvar sym = 0; sym < IN_SYMS; sym++) begin : g_sym_mask
     assign cur_mask[sym]  = fill_q < FILL_W'(BLK_W - SYM_W * sym);
     assign next_mask[sym] = fill_q > FILL_W'(BLK_W - SYM_W * sym - SYM_W);
+  end
+
+  // LAST ROW
+  // The block ends at chunk bit BLK_W - 1 - fill, in chunk row (BLK_W - 1 -
+  // fill) / ROW_BITS, and its pad is that of the lane word row it came from.
+  logic [SYM_POS_W-1:0] last_row;
+  logic [SYM_POS_W-1:0] word_row;
+
+  always_comb begin
+    last_row = '0;
+    for (int row = 1; row < SYMS_PER_WORD; row++) begin
+      if (fill_q <= FILL_W'(BLK_W - 1 - ROW_BITS * row)) begin
+        last_row = SYM_POS_W'(row);
+      end
+    end
+    word_row = last_row + first_row_i;
   end
 
   assign err_hit_cur = |(err_i & cur_mask);
@@ -96,13 +115,14 @@ module kpf_deinterleave_gearbox
 
   // STAGE 1 REGISTERS
   typedef struct packed {
-    logic              out;
-    logic              sof;
-    logic              err;
-    logic              clear;
-    logic              teardown;
-    logic [FILL_W-1:0] base;
-    logic [FILL_W-1:0] after;
+    logic                 out;
+    logic                 sof;
+    logic                 err;
+    logic                 clear;
+    logic                 teardown;
+    logic [ROW_PAD_W-1:0] pad;
+    logic [FILL_W-1:0]    base;
+    logic [FILL_W-1:0]    after;
   } gbx_ctl_t;
 
   gbx_ctl_t            ctl1_d;
@@ -115,7 +135,13 @@ module kpf_deinterleave_gearbox
     ctl1_d.err = err_q || err_hit_cur;
     ctl1_d.clear = clear;
     ctl1_d.teardown = enable_i && teardown_i;
-    ctl1_d.base = fill_q;
+    ctl1_d.pad = '0;
+    for (int row = 0; row < SYMS_PER_WORD; row++) begin
+      if (word_row == SYM_POS_W'(row)) begin
+        ctl1_d.pad = row_pad_i[row];
+      end
+    end
+    ctl1_d.base  = fill_q;
     ctl1_d.after = fill_d;
   end
 
@@ -155,8 +181,6 @@ module kpf_deinterleave_gearbox
   logic     [ BUF_W-1:0] merged;
   logic     [FILL_W-1:0] hold_fill_q;
   kpf_blk_t              blk_d;
-  kpf_blk_t              blk_q;
-  logic                  teardown_q;
 
   always_comb begin
     merged = BUF_W'(hold_q) | (coarse_q << ctl2_q.base[FINE_W-1:0]);
@@ -179,23 +203,62 @@ module kpf_deinterleave_gearbox
     if (!rst_ni) begin
       hold_q      <= '0;
       hold_fill_q <= '0;
-      blk_q       <= '0;
-      teardown_q  <= 1'b0;
     end else if (!enable_i) begin
       hold_q      <= '0;
       hold_fill_q <= '0;
-      blk_q       <= '0;
-      teardown_q  <= 1'b0;
     end else begin
       hold_q      <= hold_d;
       hold_fill_q <= ctl2_q.after;
-      blk_q       <= blk_d;
-      teardown_q  <= ctl2_q.teardown;
     end
   end
 
-  assign blk_o = blk_q;
-  assign teardown_o = teardown_q;
+  // PAD LINE
+  // A block waits its pad in a short line, so every block leaves the same
+  // number of cycles after the lane word with its last bit. A block never
+  // passes one ahead of it. It takes the slot above the last held block
+  // when its own slot is not above it, which only a line with gaps can need.
+  localparam int unsigned LINE_SLOTS = ROW_PAD_MAX + 1;
+
+  kpf_blk_t [LINE_SLOTS-1:0] line_q;
+  kpf_blk_t [LINE_SLOTS-1:0] shifted;
+  kpf_blk_t [LINE_SLOTS-1:0] line_d;
+  logic     [LINE_SLOTS-1:0] teardown_line_q;
+  logic     [ ROW_PAD_W-1:0] slot;
+
+  always_comb begin
+    for (int i = 0; i < LINE_SLOTS - 1; i++) begin
+      shifted[i] = line_q[i+1];
+    end
+    shifted[LINE_SLOTS-1] = '0;
+
+    slot = ctl2_q.pad;
+    for (int i = 0; i < LINE_SLOTS - 1; i++) begin
+      if (shifted[i].valid && (slot <= ROW_PAD_W'(i))) begin
+        slot = ROW_PAD_W'(i + 1);
+      end
+    end
+
+    line_d = shifted;
+    if (blk_d.valid) begin
+      line_d[slot] = blk_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_q          <= '0;
+      teardown_line_q <= '0;
+    end else if (!enable_i) begin
+      line_q          <= '0;
+      teardown_line_q <= '0;
+    end else begin
+      line_q          <= line_d;
+      teardown_line_q <= {ctl2_q.teardown, teardown_line_q[LINE_SLOTS-1:1]};
+    end
+  end
+
+  assign blk_o = line_q[0];
+  assign teardown_o = teardown_line_q[0];
 
   // CHECKS
   logic unused_ctl;
@@ -208,8 +271,10 @@ module kpf_deinterleave_gearbox
   `KPF_ASSERT(a_empty_at_marker, !(enable_i && !flush_i && marker_fault))
   `KPF_ASSERT(a_hold_clean_above_fill, (hold_q >> hold_fill_q) == '0)
   `KPF_ASSERT(a_merged_fits, ctl2_q.out || (merged >> HOLD_W) == '0)
-  `KPF_ASSERT(a_no_block_with_teardown, !(blk_q.valid && teardown_q))
+  `KPF_ASSERT(a_no_block_with_teardown, !(blk_o.valid && teardown_o))
   `KPF_ASSERT(a_teardown_pulse, teardown_o |=> !teardown_o)
+  `KPF_ASSERT(a_last_row_in_word, ctl1_d.out |-> word_row < SYM_POS_W'(SYMS_PER_WORD))
+  `KPF_ASSERT(a_line_slot_free, blk_d.valid |-> !shifted[slot].valid)
   `KPF_COVER(c_marker_completes_block, marker_i && block_done && (after == '0))
   `KPF_COVER(c_marker_on_empty, marker_i && (fill_q == '0) && (count_i == '0))
 

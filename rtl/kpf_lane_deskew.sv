@@ -20,7 +20,8 @@ module kpf_lane_deskew
     output logic             [    SLICES-1:0] armed_o,
     output logic             [    SLICES-1:0] released_o,
     output logic             [NUM_GROUPS-1:0] skew_alarm_o,
-    output logic             [NUM_GROUPS-1:0] align_alarm_o
+    output logic             [NUM_GROUPS-1:0] align_alarm_o,
+    output kpf_row_pad_t     [    SLICES-1:0] row_pad_o
 );
 
   `include "kpf_assert.svh"
@@ -42,6 +43,7 @@ module kpf_lane_deskew
   logic      [SLICES-1:0]                  moved_q;  // lane set changed in the last cycle
   lane_set_t                               locked_q;
   logic      [ LANES-1:0][    COUNT_W-1:0] count_q;
+  logic      [ LANES-1:0][BIT_PHASE_W-1:0] phase_q;
   logic      [SLICES-1:0]                  slice_en_q;
   logic      [SLICES-1:0][GROUP_IDX_W-1:0] group_q;
   logic      [SLICES-1:0]                  commit_q;
@@ -60,6 +62,7 @@ module kpf_lane_deskew
       moved_q <= '0;
       locked_q   <= '0;
       count_q    <= '0;
+      phase_q    <= '0;
       slice_en_q <= '0;
       group_q    <= '0;
       commit_q   <= '0;
@@ -74,6 +77,7 @@ module kpf_lane_deskew
       for (int l = 0; l < LANES; l++) begin
         locked_q[l] <= lane_status_i[l].locked;
         count_q[l]  <= lane_status_i[l].count;
+        phase_q[l]  <= lane_status_i[l].phase;
       end
     end
   end
@@ -86,6 +90,7 @@ module kpf_lane_deskew
   kpf_mtag_t [ LANES-1:0]                  head_mtag;
   logic      [ LANES-1:0][     WORD_W-1:0] head_data;
   lane_set_t                               started;
+  logic      [ LANES-1:0][  SYM_POS_W-1:0] shift;
   lane_set_t                               overrun;
   logic      [ LANES-1:0][     FILL_W-1:0] fill;
 
@@ -134,6 +139,7 @@ module kpf_lane_deskew
         .head_mtag_o (head_mtag[l]),
         .head_data_o (head_data[l]),
         .started_o   (started[l]),
+        .shift_o     (shift[l]),
         .overrun_o   (overrun[l]),
         .fill_o      (fill[l])
     );
@@ -351,6 +357,37 @@ module kpf_lane_deskew
     end
   end
 
+  // ROW PADS
+  // The latest lane of a PHY sets when its words are read, so the pads come
+  // from the last lane to start. Of lanes that start in one cycle the lowest
+  // is taken. The pads are held after a teardown, because words of the PHY
+  // are still on their way down the pipeline.
+  lane_set_t                 started_seen_q;
+  kpf_row_pad_t [ LANES-1:0] lane_pad;
+  kpf_row_pad_t [SLICES-1:0] row_pad_q;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      lane_pad[l] = row_pads(phase_q[l], shift[l]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_seen_q <= '0;
+      row_pad_q      <= '0;
+    end else begin
+      started_seen_q <= started;
+      for (int h = 0; h < SLICES; h++) begin
+        for (int l = LANES - 1; l >= 0; l--) begin
+          if (armed_q[h] && phy_lanes_q[h][l] && started[l] && !started_seen_q[l]) begin
+            row_pad_q[h] <= lane_pad[l];
+          end
+        end
+      end
+    end
+  end
+
   // OUTPUT STAGE
   kpf_lane_word_t [     LANES-1:0]                  word_q;
   logic           [     LANES-1:0]                  word_active_q;
@@ -409,6 +446,7 @@ module kpf_lane_deskew
   assign released_o    = released_q;
   assign skew_alarm_o  = skew_alarm_q;
   assign align_alarm_o = align_alarm_q;
+  assign row_pad_o     = row_pad_q;
 
   // CHECKS
   logic [SLICES-1:0] out_any;

@@ -8,18 +8,19 @@ module kpf_lane_deskew_fifo
     localparam int unsigned ADDR_W     = $clog2(DEPTH),
     localparam int unsigned FILL_W     = $clog2(DEPTH + SKID_DEPTH + 1)
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         active_i,      // PHY armed and not torn down
-    input  logic           [COUNT_W-1:0] target_i,
-    input  kpf_lock_word_t               word_i,
-    input  logic                         pop_i,
-    output logic                         head_valid_o,
-    output kpf_mtag_t                    head_mtag_o,
-    output logic           [ WORD_W-1:0] head_data_o,
-    output logic                         started_o,
-    output logic                         overrun_o,     // a write was refused at the lag limit
-    output logic           [ FILL_W-1:0] fill_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           active_i,      // PHY armed and not torn down
+    input  logic           [  COUNT_W-1:0] target_i,
+    input  kpf_lock_word_t                 word_i,
+    input  logic                           pop_i,
+    output logic                           head_valid_o,
+    output kpf_mtag_t                      head_mtag_o,
+    output logic           [   WORD_W-1:0] head_data_o,
+    output logic                           started_o,
+    output logic           [SYM_POS_W-1:0] shift_o,       // held from the start marker on
+    output logic                           overrun_o,     // a write was refused at the lag limit
+    output logic           [   FILL_W-1:0] fill_o
 );
 
   `include "kpf_assert.svh"
@@ -245,6 +246,7 @@ module kpf_lane_deskew_fifo
   assign head_valid_o = skid_count_q != '0;
   assign head_mtag_o  = skid_q[0].mtag;
   assign head_data_o  = skid_q[0].data;
+  assign shift_o      = shift_q;
   assign started_o    = started_q;
   assign overrun_o    = overrun_q;
   assign fill_o       = fill_q;

@@ -17,6 +17,7 @@ package kpf_pkg;
   localparam int unsigned SLICE_IDX_W = $clog2(NUM_SLICES);
   localparam int unsigned GROUP_IDX_W = $clog2(NUM_GROUPS);
   localparam int unsigned SYM_POS_W = 3;
+  localparam int unsigned BIT_PHASE_W = 4;
   localparam int unsigned COUNT_W = 8;
   localparam int unsigned MFAS_W = 8;
   localparam int unsigned GID_W = 8;
@@ -146,6 +147,36 @@ package kpf_pkg;
   // Per-PHY control riding with the word stream, indexed by home slice.
   typedef struct packed {logic teardown;} kpf_phy_ctl_t;
 
+  // ROW PADS
+  // A symbol can leave the lane pipeline up to ROW_PAD_MAX cycles after the
+  // lane word that brought its last bit. Per PHY, each row (symbol position)
+  // of the deskewed words gets the cycles it must still wait to make that
+  // delay the same for every row.
+  localparam int unsigned ROW_PAD_MAX = 2;
+  localparam int unsigned ROW_PAD_W = 2;
+
+  typedef logic [SYMS_PER_WORD-1:0][ROW_PAD_W-1:0] kpf_row_pad_t;
+
+  // Marker lock cuts its word from bit PHASE of one input word on, so it
+  // sends the word out with the next one. Only a symbol at position 5 with a
+  // nonzero phase ends in that next word. The deskew cuts its word from
+  // symbol SHIFT of the previous written word on, in the same way.
+  function automatic kpf_row_pad_t row_pads(logic [BIT_PHASE_W-1:0] phase,
+                                            logic [SYM_POS_W-1:0] shift);
+    kpf_row_pad_t pads;
+    for (int row = 0; row < SYMS_PER_WORD; row++) begin
+      logic                 deskew_wait;
+      logic                 lock_wait;
+      logic [SYM_POS_W-1:0] lock_pos;
+      deskew_wait = (shift != '0) && (row < SYMS_PER_WORD - int'(shift));
+      lock_pos = deskew_wait ? SYM_POS_W'(row + int'(shift)) :
+          SYM_POS_W'(row + int'(shift) - ((shift != '0) ? SYMS_PER_WORD : 0));
+      lock_wait = !((lock_pos == SYM_POS_W'(SYMS_PER_WORD - 1)) && (phase != '0));
+      pads[row] = ROW_PAD_W'(ROW_PAD_MAX) - ROW_PAD_W'(deskew_wait) - ROW_PAD_W'(lock_wait);
+    end
+    return pads;
+  endfunction
+
   // Decoder tag delay line entry, one per PHY slot.
   typedef struct packed {
     logic [1:0] spare;
@@ -182,7 +213,7 @@ package kpf_pkg;
   typedef struct packed {
     logic locked;
     logic [LANE_IDX_W-1:0] lane;
-    logic [3:0] phase;
+    logic [BIT_PHASE_W-1:0] phase;
     logic [COUNT_W-1:0] count;
   } kpf_lane_status_t;
 

@@ -78,6 +78,7 @@ module kpf_rx_framer
   logic             [NUM_SLICES-1:0]      phy_released;
   logic             [NUM_GROUPS-1:0]      lane_skew_alarm;
   logic             [NUM_GROUPS-1:0]      align_alarm;
+  kpf_row_pad_t     [NUM_SLICES-1:0]      row_pad;
   kpf_lane_word_t   [ NUM_LANES-1:0]      xbar_word;
   kpf_phy_ctl_t     [NUM_SLICES-1:0]      xbar_phy_ctl;
 
@@ -174,7 +175,8 @@ module kpf_rx_framer
       .armed_o      (phy_armed),
       .released_o   (phy_released),
       .skew_alarm_o (lane_skew_alarm),
-      .align_alarm_o(align_alarm)
+      .align_alarm_o(align_alarm),
+      .row_pad_o    (row_pad)
   );
 
   // LANE REORDER
@@ -223,6 +225,7 @@ module kpf_rx_framer
         .slice_cfg_i(slice_cfg[slot]),
         .word_i     (dec_word),
         .phy_ctl_i  (dec_phy_ctl),
+        .row_pad_i  (row_pad),
         .blk_o      (gbx_blk[slot]),
         .teardown_o (gbx_teardown[slot])
     );

@@ -257,7 +257,7 @@ class DeinterleaveBench:
         dut.rst_ni.value = 0
         dut.slice_cfg_i.value = sum(v << (SLICE_CFG_BITS * s) for s, v in enumerate(self.slice_cfg))
         for name in ("word_valid_i", "word_present_i", "word_pos_i", "word_uncorr_i",
-                     "word_data_i", "teardown_i"):
+                     "word_data_i", "teardown_i", "row_pad_i"):
             getattr(dut, name).value = 0
         # start the clock only once reset is settled, so no edge sees a random reset
         dut.clk_i.value = 0

@@ -11,6 +11,7 @@ module kpf_deinterleave_tb
     input  logic [                        NUM_LANES-1:0] word_uncorr_i,
     input  logic [                 NUM_LANES*WORD_W-1:0] word_data_i,
     input  logic [                       NUM_SLICES-1:0] teardown_i,
+    input  logic [  NUM_SLICES*$bits(kpf_row_pad_t)-1:0] row_pad_i,
     output logic [                       NUM_SLICES-1:0] blk_valid_o,
     output logic [                       NUM_SLICES-1:0] blk_sof_o,
     output logic [                       NUM_SLICES-1:0] blk_err_o,
@@ -30,9 +31,11 @@ module kpf_deinterleave_tb
   kpf_slice_cfg_t [NUM_SLICES-1:0] slice_cfg;
   kpf_dec_word_t  [ NUM_LANES-1:0] word;
   kpf_phy_ctl_t   [NUM_SLICES-1:0] phy_ctl;
+  kpf_row_pad_t   [NUM_SLICES-1:0] row_pad;
   kpf_blk_t       [NUM_SLICES-1:0] blk;
 
   assign slice_cfg = slice_cfg_i;
+  assign row_pad   = row_pad_i;
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     assign word[lane].valid = word_valid_i[lane];
@@ -53,6 +56,7 @@ module kpf_deinterleave_tb
         .slice_cfg_i(slice_cfg[slot]),
         .word_i     (word),
         .phy_ctl_i  (phy_ctl),
+        .row_pad_i  (row_pad),
         .blk_o      (blk[slot]),
         .teardown_o (teardown_o[slot])
     );
