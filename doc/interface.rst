@@ -172,10 +172,18 @@ the same cycle, after a whole block.
 Latency and skew
 ----------------
 
-Latency is counted from the cycle in which the lane word with a block's last
-bit is presented to the cycle in which the block is presented, minus
-DEC_LATENCY, with no skew and every lane valid in every cycle. It is at most
-64 cycles.
+The time of a block is the cycle in which the latest lane of its PHY presents
+the lane word with the block's last bit. The bit is taken at the same position
+of every lane's stream, and the latest lane is the one that presents it last.
+
+Latency is counted from the time of a block to the cycle in which the block is
+presented, minus DEC_LATENCY. With every lane valid in every cycle it is at
+most 64 cycles. When the lanes of a PHY also share one bit offset, every block
+of the PHY has the same latency of 25 cycles, whatever the bit offset, the lane
+skew and the marker at which the PHY was deskewed. In a bonded group this holds
+with the time of block j taken as the latest time of block j over the members,
+since the members leave together. When the lanes of a PHY have different bit
+offsets, the latency of a block can differ from 25 by one cycle.
 
 The lag of a lane is measured at the anchor marker of its PHY (the marker with
 the target count). For each lane, ``t`` is the cycle in which the lane
@@ -184,16 +192,15 @@ PHY is the largest ``t`` minus the smallest, counted in cycles at full rate.
 A lag of up to 128 passes. A lag of 129 or more raises the lane skew alarm.
 
 The skew between PHYs is measured between their deskewed streams, so lane
-skew inside a PHY does not add to it. The time of a block is the cycle in
-which the PHY's latest lane presents the lane word with the block's last bit.
-The instance lag of a group is the number of blocks of the leading member,
-from its target OH block on, whose time is earlier than the time of the last
-member's target OH block. A lag of up to 512 blocks passes. A lag of 513 or
-more raises the instance skew alarm. Both lags can differ by one cycle from
-one marker to the next when the lanes of a PHY have different bit offsets, so
-tests at the limits give the lanes of a PHY one bit offset. The requirement of
-280 ns of lane skew
-is 126 cycles, and 1.1 us between PHYs is 495 cycles or at most 463 blocks.
+skew inside a PHY does not add to it. The instance lag of a group is the
+number of blocks of the leading member, from its target OH block on, whose
+time is earlier than the time of the last member's target OH block. A lag of
+up to 512 blocks passes. A lag of 513 or more raises the instance skew alarm.
+The lane lag can differ by one cycle from one marker to the next when the
+lanes of a PHY have different bit offsets, and the instance lag can then be
+off by one block, so tests at the limits give the lanes of each PHY one bit
+offset. The requirement of 280 ns of lane skew is 126 cycles, and 1.1 us
+between PHYs is 495 cycles or at most 463 blocks.
 
 Receive behaviour
 -----------------
