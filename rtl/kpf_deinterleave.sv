@@ -175,7 +175,6 @@ module kpf_deinterleave
   logic [SYM_COUNT_W-1:0] count_q;
   logic [    IN_SYMS-1:0] err_q;
   logic                   marker_q;
-  logic [  SYM_POS_W-1:0] first_row_q;
   logic                   flush_q;
   logic                   teardown_pulse_q;
 
@@ -185,7 +184,6 @@ module kpf_deinterleave
       count_q          <= '0;
       err_q            <= '0;
       marker_q         <= 1'b0;
-      first_row_q      <= '0;
       flush_q          <= 1'b0;
       teardown_pulse_q <= 1'b0;
     end else if (!enable) begin
@@ -193,7 +191,6 @@ module kpf_deinterleave
       count_q          <= '0;
       err_q            <= '0;
       marker_q         <= 1'b0;
-      first_row_q      <= '0;
       flush_q          <= 1'b0;
       teardown_pulse_q <= 1'b0;
     end else begin
@@ -201,26 +198,24 @@ module kpf_deinterleave
       count_q          <= SYM_COUNT_W'({num_rows, 2'b00});
       err_q            <= sym_err;
       marker_q         <= marker;
-      first_row_q      <= first_row;
       flush_q          <= teardown_q;
       teardown_pulse_q <= teardown_q && !teardown_seen_q;
     end
   end
 
   kpf_deinterleave_gearbox u_gearbox (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .enable_i   (enable),
-      .flush_i    (flush_q),
-      .teardown_i (teardown_pulse_q),
-      .data_i     (chunk_q),
-      .count_i    (count_q),
-      .err_i      (err_q),
-      .marker_i   (marker_q),
-      .first_row_i(first_row_q),
-      .row_pad_i  (pad_q),
-      .blk_o      (blk_o),
-      .teardown_o (teardown_o)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .enable_i  (enable),
+      .flush_i   (flush_q),
+      .teardown_i(teardown_pulse_q),
+      .data_i    (chunk_q),
+      .count_i   (count_q),
+      .err_i     (err_q),
+      .marker_i  (marker_q),
+      .row_pad_i (pad_q),
+      .blk_o     (blk_o),
+      .teardown_o(teardown_o)
   );
 
   // CHECKS

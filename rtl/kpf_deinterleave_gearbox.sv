@@ -9,13 +9,12 @@ module kpf_deinterleave_gearbox
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  logic                           enable_i,
-    input  logic                           flush_i,      // clears the gearbox, level
-    input  logic                           teardown_i,   // passed on in stream order
+    input  logic                           flush_i,     // clears the gearbox, level
+    input  logic                           teardown_i,  // passed on in stream order
     input  logic         [       IN_W-1:0] data_i,
     input  logic         [SYM_COUNT_W-1:0] count_i,
     input  logic         [    IN_SYMS-1:0] err_i,
-    input  logic                           marker_i,     // frame ends after this chunk
-    input  logic         [  SYM_POS_W-1:0] first_row_i,  // lane word row of chunk row 0
+    input  logic                           marker_i,    // frame ends after this chunk
     input  kpf_row_pad_t                   row_pad_i,
     output kpf_blk_t                       blk_o,
     output logic                           teardown_o
@@ -63,9 +62,10 @@ module kpf_deinterleave_gearbox
 
   // LAST ROW
   // The block ends at chunk bit BLK_W - 1 - fill, in chunk row (BLK_W - 1 -
-  // fill) / ROW_BITS, and its pad is that of the lane word row it came from.
+  // fill) / ROW_BITS. That is also its row in the lane word, because only the
+  // chunk after a marker starts at a later row, and it never ends a block: the
+  // gearbox is empty at the marker and the chunk is shorter than a block.
   logic [SYM_POS_W-1:0] last_row;
-  logic [SYM_POS_W-1:0] word_row;
 
   always_comb begin
     last_row = '0;
@@ -74,7 +74,6 @@ module kpf_deinterleave_gearbox
         last_row = SYM_POS_W'(row);
       end
     end
-    word_row = last_row + first_row_i;
   end
 
   assign err_hit_cur = |(err_i & cur_mask);
@@ -137,7 +136,7 @@ module kpf_deinterleave_gearbox
     ctl1_d.teardown = enable_i && teardown_i;
     ctl1_d.pad = '0;
     for (int row = 0; row < SYMS_PER_WORD; row++) begin
-      if (word_row == SYM_POS_W'(row)) begin
+      if (last_row == SYM_POS_W'(row)) begin
         ctl1_d.pad = row_pad_i[row];
       end
     end
@@ -214,9 +213,10 @@ module kpf_deinterleave_gearbox
 
   // PAD LINE
   // A block waits its pad in a short line, so every block leaves the same
-  // number of cycles after the lane word with its last bit. A block never
-  // passes one ahead of it. It takes the slot above the last held block
-  // when its own slot is not above it, which only a line with gaps can need.
+  // number of cycles after the lane word with its last bit. The pads of one
+  // PHY never make a block catch up with the one ahead of it, but the line
+  // keeps the order for any pads: a block whose slot is not above the last
+  // held block takes the slot above it.
   localparam int unsigned LINE_SLOTS = ROW_PAD_MAX + 1;
 
   kpf_blk_t [LINE_SLOTS-1:0] line_q;
@@ -267,13 +267,13 @@ module kpf_deinterleave_gearbox
 
   `KPF_ASSERT(a_count_range, count_i <= SYM_COUNT_W'(IN_SYMS))
   `KPF_ASSERT(a_fill_below_block, fill_q < FILL_W'(BLK_W))
+  `KPF_ASSERT(a_no_block_from_empty, (fill_q == '0) |-> !block_done)
   `KPF_ASSERT(a_err_in_chunk, (err_i >> count_i) == '0)
   `KPF_ASSERT(a_empty_at_marker, !(enable_i && !flush_i && marker_fault))
   `KPF_ASSERT(a_hold_clean_above_fill, (hold_q >> hold_fill_q) == '0)
   `KPF_ASSERT(a_merged_fits, ctl2_q.out || (merged >> HOLD_W) == '0)
   `KPF_ASSERT(a_no_block_with_teardown, !(blk_o.valid && teardown_o))
   `KPF_ASSERT(a_teardown_pulse, teardown_o |=> !teardown_o)
-  `KPF_ASSERT(a_last_row_in_word, ctl1_d.out |-> word_row < SYM_POS_W'(SYMS_PER_WORD))
   `KPF_ASSERT(a_line_slot_free, blk_d.valid |-> !shifted[slot].valid)
   `KPF_COVER(c_marker_completes_block, marker_i && block_done && (after == '0))
   `KPF_COVER(c_marker_on_empty, marker_i && (fill_q == '0) && (count_i == '0))

@@ -363,25 +363,26 @@ module kpf_lane_deskew
   // is taken. The pads are held after a teardown, because words of the PHY
   // are still on their way down the pipeline.
   lane_set_t                 started_seen_q;
-  kpf_row_pad_t [ LANES-1:0] lane_pad;
+  lane_set_t                 fresh_q;  // wrote its first word a cycle ago
+  kpf_row_pad_t [ LANES-1:0] lane_pad_q;
   kpf_row_pad_t [SLICES-1:0] row_pad_q;
-
-  always_comb begin
-    for (int l = 0; l < LANES; l++) begin
-      lane_pad[l] = row_pads(phase_q[l], shift[l]);
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       started_seen_q <= '0;
+      fresh_q        <= '0;
+      lane_pad_q     <= '0;
       row_pad_q      <= '0;
     end else begin
       started_seen_q <= started;
+      fresh_q        <= started & ~started_seen_q;
+      for (int l = 0; l < LANES; l++) begin
+        lane_pad_q[l] <= row_pads(phase_q[l], shift[l]);
+      end
       for (int h = 0; h < SLICES; h++) begin
         for (int l = LANES - 1; l >= 0; l--) begin
-          if (armed_q[h] && phy_lanes_q[h][l] && started[l] && !started_seen_q[l]) begin
-            row_pad_q[h] <= lane_pad[l];
+          if (fresh_q[l] && phy_lanes_q[h][l]) begin
+            row_pad_q[h] <= lane_pad_q[l];
           end
         end
       end
