@@ -274,8 +274,46 @@ module kpf_deinterleave_gearbox
   `KPF_ASSERT(a_merged_fits, ctl2_q.out || (merged >> HOLD_W) == '0)
   `KPF_ASSERT(a_no_block_with_teardown, !(blk_o.valid && teardown_o))
   `KPF_ASSERT(a_teardown_pulse, teardown_o |=> !teardown_o)
+  // The pad line moves the teardown two cycles later, so the chunk after it
+  // must be empty to keep the next block behind it.
+  `KPF_ASSERT(a_empty_after_teardown, teardown_i |=> (count_i == '0))
   `KPF_ASSERT(a_line_slot_free, blk_d.valid |-> !shifted[slot].valid)
   `KPF_COVER(c_marker_completes_block, marker_i && block_done && (after == '0))
   `KPF_COVER(c_marker_on_empty, marker_i && (fill_q == '0) && (count_i == '0))
+
+`ifndef SYNTHESIS
+`ifndef FORMAL
+  // ORDER MODEL
+  // The blocks in the line, in the order they were made. Each block that
+  // leaves must be the oldest, so none is lost, repeated or passed.
+  localparam int unsigned MODEL_SIZE = LINE_SLOTS + 1;
+
+  kpf_blk_t    model_q   [MODEL_SIZE];
+  int unsigned model_made_q;
+  int unsigned model_sent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      model_made_q <= 0;
+      model_sent_q <= 0;
+    end else if (!enable_i) begin
+      model_made_q <= 0;
+      model_sent_q <= 0;
+    end else begin
+      if (blk_d.valid) begin
+        model_q[model_made_q%MODEL_SIZE] <= blk_d;
+        model_made_q <= model_made_q + 1;
+      end
+      if (blk_o.valid) begin
+        model_sent_q <= model_sent_q + 1;
+      end
+    end
+  end
+
+  `KPF_ASSERT(a_line_order, blk_o.valid |-> (blk_o == model_q[model_sent_q%MODEL_SIZE]))
+  `KPF_ASSERT(a_line_held, (model_made_q - model_sent_q) <= LINE_SLOTS)
+  `KPF_ASSERT(a_line_sent_after_made, model_sent_q <= model_made_q)
+`endif
+`endif
 
 endmodule
