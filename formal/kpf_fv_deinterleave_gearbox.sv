@@ -15,7 +15,6 @@ module kpf_fv_deinterleave_gearbox
     input logic         [SYM_COUNT_W-1:0] count_i,
     input logic         [    IN_SYMS-1:0] err_i,
     input logic                           marker_i,
-    input logic         [  SYM_POS_W-1:0] first_row_i,
     input kpf_row_pad_t                   row_pad_i
 );
 
@@ -33,19 +32,18 @@ module kpf_fv_deinterleave_gearbox
   kpf_deinterleave_gearbox #(
       .IN_SYMS(IN_SYMS)
   ) u_gbx (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .enable_i   (enable_i),
-      .flush_i    (flush_i),
-      .teardown_i (teardown_i),
-      .data_i     (data_i),
-      .count_i    (count_i),
-      .err_i      (err_i),
-      .marker_i   (marker_i),
-      .first_row_i(first_row_i),
-      .row_pad_i  (row_pad_i),
-      .blk_o      (blk),
-      .teardown_o (teardown)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .enable_i  (enable_i),
+      .flush_i   (flush_i),
+      .teardown_i(teardown_i),
+      .data_i    (data_i),
+      .count_i   (count_i),
+      .err_i     (err_i),
+      .marker_i  (marker_i),
+      .row_pad_i (row_pad_i),
+      .blk_o     (blk),
+      .teardown_o(teardown)
   );
 
   // START IN RESET
@@ -80,7 +78,6 @@ module kpf_fv_deinterleave_gearbox
       assume (count_i <= SYM_COUNT_W'(IN_SYMS));
       assume ((err_i >> count_i) == '0);
       assume ((data_i >> (32'(count_i) * SYM_W)) == '0);
-      assume (32'(first_row_i) * LANES_PER_SLICE + 32'(count_i) <= IN_SYMS);
       assume (!(enable_i && !flush_i && u_gbx.marker_fault));
       assume (pads_legal);
       assume (!teardown_i || flush_i);
@@ -91,7 +88,7 @@ module kpf_fv_deinterleave_gearbox
 
   // PAD OF EACH BLOCK
   // Taken again from the inputs: the last bit of a block is chunk bit
-  // BLK_W - 1 - fill, and its lane word row is first_row_i plus its chunk row.
+  // BLK_W - 1 - fill, in the chunk row that holds that bit.
   logic        [SYM_POS_W-1:0] last_row;
   logic        [ROW_PAD_W-1:0] pad_in;
   logic        [ROW_PAD_W-1:0] pad1_q;
@@ -106,7 +103,7 @@ module kpf_fv_deinterleave_gearbox
         last_row = SYM_POS_W'(row);
       end
     end
-    pad_in = row_pad_i[SYM_POS_W'(first_row_i+last_row)];
+    pad_in = row_pad_i[last_row];
   end
 
   // BLOCK LEDGER
@@ -281,8 +278,7 @@ module kpf_fv_deinterleave_gearbox
       f_merged_fits : assert (u_gbx.ctl2_q.out || ((u_gbx.merged >> HOLD_W) == '0));
       f_no_block_with_teardown : assert (!(blk.valid && teardown));
       f_teardown_pulse : assert (!(teardown_out_q && teardown));
-      f_last_row_in_word :
-      assert (!u_gbx.ctl1_d.out || (u_gbx.word_row < SYM_POS_W'(SYMS_PER_WORD)));
+      f_no_block_from_empty : assert (!((u_gbx.fill_q == '0) && u_gbx.block_done));
       f_line_slot_free : assert (!made_blk.valid || !u_gbx.shifted[u_gbx.slot].valid);
 
       // pipeline lemmas
