@@ -23,6 +23,8 @@ FLUSH_CYCLES = 80
 SLOTS = 8
 LANES = 32
 SLICE_CFG_BITS = 21
+ROW_PAD_MAX = 2
+ROW_PAD_BITS = 2
 
 
 # PORT LAYOUT
@@ -35,6 +37,21 @@ def block_last_lane_symbol(block):
     """Lane symbol of a frame that carries the last bit of a block."""
     last_symbol = (BLOCK_BITS * block + BLOCK_BITS - 1) // SYMBOL_BITS
     return MARKER_SYMBOLS + last_symbol // 4
+
+
+# ROW PADS
+def row_pads(phase, shift):
+    """Cycles each row of a deskewed word waits to reach the latency of the slowest row."""
+    pads = []
+    for row in range(WORD_SYMBOLS):
+        # the deskew holds rows taken from the previous written word for a cycle
+        deskew_wait = int(shift != 0 and row < WORD_SYMBOLS - shift)
+        # marker lock sends a symbol a cycle after its last bit, except the last
+        # symbol of a word cut at a nonzero phase, whose last bit comes with the send
+        lock_position = (row + shift) % WORD_SYMBOLS
+        lock_wait = int(not (lock_position == WORD_SYMBOLS - 1 and phase != 0))
+        pads.append(ROW_PAD_MAX - deskew_wait - lock_wait)
+    return pads
 
 
 # PHY WORD STREAMS
@@ -257,7 +274,7 @@ class DeinterleaveBench:
         dut.rst_ni.value = 0
         dut.slice_cfg_i.value = sum(v << (SLICE_CFG_BITS * s) for s, v in enumerate(self.slice_cfg))
         for name in ("word_valid_i", "word_present_i", "word_pos_i", "word_uncorr_i",
-                     "word_data_i", "teardown_i", "row_pad_i"):
+                     "word_data_i", "teardown_i", "row_pad_i", "pad_phase_i", "pad_shift_i"):
             getattr(dut, name).value = 0
         # start the clock only once reset is settled, so no edge sees a random reset
         dut.clk_i.value = 0

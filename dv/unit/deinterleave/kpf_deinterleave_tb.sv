@@ -1,4 +1,4 @@
-// Eight deinterleave slots on one word bus, with flat ports for the testbench.
+// Eight deinterleave slots on one word bus and the row pad function, with flat ports.
 module kpf_deinterleave_tb
   import kpf_pkg::*;
 (
@@ -12,11 +12,14 @@ module kpf_deinterleave_tb
     input  logic [                 NUM_LANES*WORD_W-1:0] word_data_i,
     input  logic [                       NUM_SLICES-1:0] teardown_i,
     input  logic [  NUM_SLICES*$bits(kpf_row_pad_t)-1:0] row_pad_i,
+    input  logic [                      BIT_PHASE_W-1:0] pad_phase_i,
+    input  logic [                        SYM_POS_W-1:0] pad_shift_i,
     output logic [                       NUM_SLICES-1:0] blk_valid_o,
     output logic [                       NUM_SLICES-1:0] blk_sof_o,
     output logic [                       NUM_SLICES-1:0] blk_err_o,
     output logic [                 NUM_SLICES*BLK_W-1:0] blk_data_o,
-    output logic [                       NUM_SLICES-1:0] teardown_o
+    output logic [                       NUM_SLICES-1:0] teardown_o,
+    output logic [             $bits(kpf_row_pad_t)-1:0] row_pads_o
 );
 
   // RESET
@@ -66,5 +69,8 @@ module kpf_deinterleave_tb
     assign blk_err_o[slot] = blk[slot].err;
     assign blk_data_o[slot*BLK_W+:BLK_W] = blk[slot].data;
   end
+
+  // ROW PAD FUNCTION
+  assign row_pads_o = row_pads(pad_phase_i, pad_shift_i);
 
 endmodule

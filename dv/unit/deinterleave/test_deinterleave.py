@@ -1,6 +1,8 @@
 import cocotb
+from cocotb.triggers import Timer
 
-from deinterleave_bench import DeinterleaveBench, Run
+from deinterleave_bench import ROW_PAD_BITS, DeinterleaveBench, Run, row_pads
+from kpf_model.format import WORD_SYMBOLS
 
 KIND_100G, KIND_200G, KIND_400G, KIND_800G = range(4)
 
@@ -198,3 +200,26 @@ async def random_mix(dut):
     await bench.run()
     dut._log.info("slice configuration %s", [hex(v) for v in bench.slice_cfg])
     check(bench)
+
+
+# ROW PAD FUNCTION
+@cocotb.test()
+async def row_pads_function(dut):
+    """The package function against the model for every bit phase and symbol shift."""
+    problems = []
+    for phase in range(10):
+        for shift in range(WORD_SYMBOLS):
+            dut.pad_phase_i.value = phase
+            dut.pad_shift_i.value = shift
+            await Timer(1, unit="ns")
+            value = dut.row_pads_o.value
+            want = row_pads(phase, shift)
+            if not value.is_resolvable:
+                problems.append(f"phase {phase} shift {shift}: unknown value {value}")
+                continue
+            seen = [int(value) >> (ROW_PAD_BITS * row) & ((1 << ROW_PAD_BITS) - 1)
+                    for row in range(WORD_SYMBOLS)]
+            if seen != want:
+                problems.append(f"phase {phase} shift {shift}: expected {want}, seen {seen}")
+    assert not problems, "\n".join(problems)
+
