@@ -54,6 +54,10 @@ def row_pads(phase, shift):
     return pads
 
 
+def pack_row_pads(pads):
+    return sum(pad << (ROW_PAD_BITS * row) for row, pad in enumerate(pads))
+
+
 # PHY WORD STREAMS
 class PhyStream:
     """Symbol-aligned words of every lane of one PHY, from the marker of `anchor` on."""
@@ -118,6 +122,7 @@ class Run:
     gap_probability: float = 0.0
     lead: int = 0  # idle cycles ahead of the run
     teardown_after: bool = False  # teardown pulse after the run
+    teardown_gap: int = 1  # idle cycles between the last word and the teardown
 
 
 @dataclass
@@ -144,6 +149,9 @@ class DeinterleaveBench:
         self.slice_cfg = [0] * SLOTS
         self.groups = []
         self.positions_seen = {}  # home -> set of marker positions driven
+        self.pads = [[0] * WORD_SYMBOLS for _ in range(SLOTS)]  # row pads per home slice
+        self.vectors = None
+        self.clock_running = False
 
     # CONFIGURATION
     def group(self, index, kind, nphy, base, m, gid=0x11, enable=True, member_of=None,
@@ -186,7 +194,7 @@ class DeinterleaveBench:
                 cycles.append(("word", run.stream, index))
                 index += 1
             if run.teardown_after:
-                cycles.append(None)
+                cycles.extend([None] * run.teardown_gap)
                 cycles.append(("teardown",))
                 cycles.append(None)
         return cycles
@@ -230,8 +238,13 @@ class DeinterleaveBench:
 
     # EXPECTED EVENTS
     def expected(self):
-        """Per slot: list of ('blk', data, sof, err) and ('teardown',) in stream order."""
+        """Per slot: list of ('blk', data, sof, err) and ('teardown',) in stream order.
+
+        Also keeps in `expected_rows` the row of each block's last bit in its lane word,
+        and None for a teardown.
+        """
         out = {slot: [] for slot in range(SLOTS)}
+        rows = {slot: [] for slot in range(SLOTS)}
         predictors = {}
         for phy in self.phys:
             for run in phy.runs:
@@ -251,22 +264,34 @@ class DeinterleaveBench:
                     if stream.marker_word(frame) >= run.last:
                         break
                     count = stream.complete_blocks(frame, run.last)
+                    frame_start = (frame - stream.anchor) * stream.period
                     for q in range(phy.k):
                         instance = stream.phy * phy.k + q
                         for block in range(count):
                             index = frame * tx.blocks_per_frame + block
                             data, sof, err, _ = predictor.received(tx, instance, index)
                             out[phy.home + q].append(("blk", data, int(sof), int(err)))
+                            last = frame_start + block_last_lane_symbol(block)
+                            rows[phy.home + q].append(last % WORD_SYMBOLS)
                     if count < tx.blocks_per_frame:
                         break
                     frame += 1
                 if run.teardown_after:
                     for q in range(phy.k):
                         out[phy.home + q].append(("teardown",))
+                        rows[phy.home + q].append(None)
         for slot in range(SLOTS):
             if not self.slice_cfg[slot] & 1:
                 out[slot] = []
+                rows[slot] = []
+        self.expected_rows = rows
         return out
+
+    def home_of(self, slot):
+        for phy in self.phys:
+            if phy.home <= slot < phy.home + phy.k:
+                return phy.home
+        return None
 
     # SIMULATION
     async def reset(self):
@@ -274,24 +299,35 @@ class DeinterleaveBench:
         dut.rst_ni.value = 0
         dut.slice_cfg_i.value = sum(v << (SLICE_CFG_BITS * s) for s, v in enumerate(self.slice_cfg))
         for name in ("word_valid_i", "word_present_i", "word_pos_i", "word_uncorr_i",
-                     "word_data_i", "teardown_i", "row_pad_i", "pad_phase_i", "pad_shift_i"):
+                     "word_data_i", "teardown_i", "pad_phase_i", "pad_shift_i"):
             getattr(dut, name).value = 0
+        dut.row_pad_i.value = sum(pack_row_pads(pads) << (ROW_PAD_BITS * WORD_SYMBOLS * slot)
+                                  for slot, pads in enumerate(self.pads))
         # start the clock only once reset is settled, so no edge sees a random reset
-        dut.clk_i.value = 0
-        await Timer(CLOCK_PERIOD_PS, unit="ps")
-        Clock(dut.clk_i, CLOCK_PERIOD_PS, unit="ps").start()
+        if not self.clock_running:
+            dut.clk_i.value = 0
+            await Timer(CLOCK_PERIOD_PS, unit="ps")
+            Clock(dut.clk_i, CLOCK_PERIOD_PS, unit="ps").start()
+            self.clock_running = True
         for _ in range(4):
             await FallingEdge(dut.clk_i)
         dut.rst_ni.value = 1
         for _ in range(3):
             await FallingEdge(dut.clk_i)
 
-    async def run(self):
+    async def run(self, pads=None):
+        """Drive the schedule from reset. Later runs of one bench drive the same vectors,
+        with the row pads given per home slice."""
         dut = self.dut
-        vectors = self.build_vectors()
+        if self.vectors is None:
+            self.vectors = self.build_vectors()
+        vectors = self.vectors
+        if pads is not None:
+            self.pads = [list(table) for table in pads]
         await self.reset()
         observed = {slot: [] for slot in range(SLOTS)}
         cycles = {slot: [] for slot in range(SLOTS)}
+        teardown_cycles = {slot: [] for slot in range(SLOTS)}
         self.unknown = []
         last_teardown = 0
         for cycle, (valid, present, pos, uncorr, data, teardown) in enumerate(vectors):
@@ -315,12 +351,15 @@ class DeinterleaveBench:
                         cycles[slot].append(cycle)
             # a teardown held for several cycles counts once
             for slot in range(SLOTS):
+                if teardown_out >> slot & 1:
+                    teardown_cycles[slot].append(cycle)
                 if teardown_out >> slot & 1 and not last_teardown >> slot & 1:
                     observed[slot].append(("teardown",))
                     cycles[slot].append(cycle)
             last_teardown = teardown_out
         self.observed = observed
         self.observed_cycles = cycles
+        self.teardown_cycles = teardown_cycles
         return observed
 
     def read(self, signal, cycle):

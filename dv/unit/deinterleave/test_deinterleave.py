@@ -1,7 +1,17 @@
+import math
+
 import cocotb
 from cocotb.triggers import Timer
 
-from deinterleave_bench import ROW_PAD_BITS, DeinterleaveBench, Run, row_pads
+from deinterleave_bench import (
+    ROW_PAD_BITS,
+    ROW_PAD_MAX,
+    SLOTS,
+    DeinterleaveBench,
+    Run,
+    block_last_lane_symbol,
+    row_pads,
+)
 from kpf_model.format import WORD_SYMBOLS
 
 KIND_100G, KIND_200G, KIND_400G, KIND_800G = range(4)
@@ -223,3 +233,222 @@ async def row_pads_function(dut):
                 problems.append(f"phase {phase} shift {shift}: expected {want}, seen {seen}")
     assert not problems, "\n".join(problems)
 
+
+# PAD LINE
+ALL_ZERO = [0] * WORD_SYMBOLS
+ALL_TWO = [ROW_PAD_MAX] * WORD_SYMBOLS
+# one phase and shift for each distinct table of the function
+FUNCTION_TABLES = [row_pads(phase, shift)
+                   for phase, shift in ((0, 0), (1, 0), (0, 1), (5, 1), (7, 2), (2, 3), (9, 4))]
+# tables no phase and shift give, where a block can wait longer than the next one
+CROSSING_TABLES = [[2, 0, 2, 0, 2, 0], [0, 2, 0, 2, 0, 2], [2, 1, 0, 2, 1, 0], [1, 0, 1, 0, 1, 0]]
+
+
+def junk_pads(bench):
+    """Random tables on every slice, which the tests then replace on the home slices."""
+    return [[bench.rng.randrange(ROW_PAD_MAX + 1) for _ in range(WORD_SYMBOLS)]
+            for _ in range(SLOTS)]
+
+
+def homes(bench):
+    return sorted({phy.home for phy in bench.phys})
+
+
+def pad_timing(bench, zero_cycles):
+    """Per slot: (zero-pad cycle, pad, expected cycle) of every event under the bench's pads.
+
+    A block leaves its pad later than in the zero-pad run, or the cycle after the
+    block ahead of it if that is later. A teardown keeps its cycle.
+    """
+    timing = {}
+    for slot in range(SLOTS):
+        home = bench.home_of(slot)
+        events = []
+        last_exit = None
+        for row, cycle in zip(bench.expected_rows[slot], zero_cycles[slot]):
+            if row is None:
+                events.append((cycle, None, cycle))
+                continue
+            pad = bench.pads[home][row]
+            exit_cycle = cycle + pad
+            if last_exit is not None and exit_cycle <= last_exit:
+                exit_cycle = last_exit + 1
+            last_exit = exit_cycle
+            events.append((cycle, pad, exit_cycle))
+        timing[slot] = events
+    return timing
+
+
+async def zero_pad_run(bench):
+    pads = junk_pads(bench)
+    for home in homes(bench):
+        pads[home] = ALL_ZERO
+    await bench.run(pads)
+    check(bench)
+    return {slot: list(cycles) for slot, cycles in bench.observed_cycles.items()}
+
+
+def timing_problems(bench, timing, label, exact):
+    """Data and order against the model, then each event's cycle against `timing`.
+
+    With `exact`, every block must leave exactly its pad later than in the zero-pad run.
+    """
+    problems = [f"{label}: {problem}" for problem in bench.compare()]
+    if problems:
+        return problems
+    for slot in range(SLOTS):
+        seen_cycles = bench.observed_cycles[slot]
+        teardowns = set(bench.teardown_cycles[slot])
+        for index, ((zero, pad, want), seen) in enumerate(zip(timing[slot], seen_cycles)):
+            if exact and pad is not None:
+                want = zero + pad
+            if seen != want:
+                kind = "teardown" if pad is None else f"block with pad {pad}"
+                problems.append(f"{label}: slot {slot} event {index} ({kind}) left at cycle "
+                                f"{seen}, expected {want}, {zero} without pads")
+                break
+            if pad is not None and seen in teardowns:
+                problems.append(f"{label}: slot {slot} block {index} left with teardown_o at "
+                                f"cycle {seen}")
+                break
+    return problems
+
+
+def describe_pads(bench):
+    return ", ".join(f"home {home}: {bench.pads[home]}" for home in homes(bench))
+
+
+def shift_layout(bench, layout):
+    if layout == "800g":
+        bench.simple_phy(bench.group(0, KIND_800G, 1, 0, 4, frames=3), 0, gap_probability=0.05)
+        return
+    for tx, probability in ((bench.group(0, KIND_200G, 1, 0, 4, frames=4), 0.0),
+                            (bench.group(1, KIND_100G, 1, 2, 5, frames=4), 0.2),
+                            (bench.group(2, KIND_100G, 1, 3, 4, frames=4), 0.0),
+                            (bench.group(3, KIND_400G, 1, 4, 6, frames=3), 0.05)):
+        bench.simple_phy(tx, 0, gap_probability=probability)
+
+
+@cocotb.test()
+@cocotb.parametrize(layout=[cocotb.Param("mixed", "mixed"), cocotb.Param("800g", "800g")])
+async def pads_shift_blocks(dut, layout):
+    """Every block leaves exactly the pad of its last row later than without pads."""
+    bench = DeinterleaveBench(dut, seed=209)
+    shift_layout(bench, layout)
+    zero_cycles = await zero_pad_run(bench)
+
+    tables = [ALL_ZERO, ALL_TWO] + FUNCTION_TABLES
+    slices = homes(bench)
+    runs = math.ceil(len(tables) / len(slices))
+    problems = []
+    for run in range(runs):
+        pads = junk_pads(bench)
+        for index, home in enumerate(slices):
+            pads[home] = tables[(run * len(slices) + index) % len(tables)]
+        await bench.run(pads)
+        label = f"run {run + 1} ({describe_pads(bench)})"
+        problems += timing_problems(bench, pad_timing(bench, zero_cycles), label, exact=True)
+    assert not problems, f"seed {bench.seed}:\n" + "\n".join(problems)
+
+
+def crossings(bench, timing):
+    """Blocks that wait 2 with the next waiting 0 one cycle later, and blocks moved up by slot."""
+    pairs = 0
+    moved = {}
+    for events in timing.values():
+        blocks = [event for event in events if event[1] is not None]
+        for (zero, pad, _), (next_zero, next_pad, _) in zip(blocks, blocks[1:]):
+            if pad == ROW_PAD_MAX and next_pad == 0 and next_zero == zero + 1:
+                pairs += 1
+        for zero, pad, exit_cycle in blocks:
+            if exit_cycle > zero + pad:
+                moved[exit_cycle - zero] = moved.get(exit_cycle - zero, 0) + 1
+    return pairs, moved
+
+
+@cocotb.test()
+async def pads_never_reorder(dut):
+    """Tables that would let a block pass the one ahead of it: order, count and data hold."""
+    bench = DeinterleaveBench(dut, seed=210)
+    bench.simple_phy(bench.group(0, KIND_100G, 1, 0, 4, frames=4), 0)
+    bench.simple_phy(bench.group(1, KIND_100G, 1, 1, 5, frames=4), 0, gap_probability=0.3)
+    pair = bench.group(2, KIND_200G, 1, 2, 4, frames=4)
+    stream = bench.stream(pair, 0)
+    cut = stream.marker_word(1) + 75
+    bench.add_phy(pair, 0, [Run(stream, 0, cut, 0.1, 6, teardown_after=True),
+                            Run(stream, cut, stream.n_words, 0.1)])
+    bench.simple_phy(bench.group(3, KIND_400G, 1, 4, 6, frames=3), 0, gap_probability=0.05)
+    zero_cycles = await zero_pad_run(bench)
+
+    tables = CROSSING_TABLES + [[bench.rng.randrange(ROW_PAD_MAX + 1) for _ in range(WORD_SYMBOLS)]
+                                for _ in range(4)]
+    slices = homes(bench)
+    problems = []
+    pairs = 0
+    moved = {}
+    for run in range(len(tables) // len(slices)):
+        pads = junk_pads(bench)
+        for index, home in enumerate(slices):
+            pads[home] = tables[run * len(slices) + index]
+        await bench.run(pads)
+        timing = pad_timing(bench, zero_cycles)
+        label = f"run {run + 1} ({describe_pads(bench)})"
+        problems += timing_problems(bench, timing, label, exact=False)
+        run_pairs, run_moved = crossings(bench, timing)
+        pairs += run_pairs
+        for slot, count in run_moved.items():
+            moved[slot] = moved.get(slot, 0) + count
+    dut._log.info("blocks waiting 2 before one waiting 0: %d, blocks moved up by slot: %s",
+                  pairs, moved)
+    # the tables must have made the line move blocks up into both slots
+    if not pairs or set(moved) != {1, 2}:
+        problems.append(f"no crossing to check: {pairs} pairs, moved {moved}")
+    assert not problems, f"seed {bench.seed}:\n" + "\n".join(problems)
+
+
+def cut_after_block(stream, frame, block):
+    """One past the lane word that holds the last bit of `block` in `frame`."""
+    last = (frame - stream.anchor) * stream.period + block_last_lane_symbol(block)
+    return last // WORD_SYMBOLS + 1
+
+
+@cocotb.test()
+async def pads_teardown_order(dut):
+    """A teardown right behind blocks still in the line leaves after every one of them."""
+    bench = DeinterleaveBench(dut, seed=211)
+    for index, (kind, base, m) in enumerate(((KIND_100G, 0, 4), (KIND_200G, 2, 5),
+                                             (KIND_400G, 4, 4))):
+        tx = bench.group(index, kind, 1, base, m, frames=5)
+        stream = bench.stream(tx, 0)
+        first = cut_after_block(stream, 1, bench.rng.randrange(tx.blocks_per_frame))
+        second = cut_after_block(stream, 3, bench.rng.randrange(tx.blocks_per_frame))
+        bench.add_phy(tx, 0, [Run(stream, 0, first, 0.05, 3, teardown_after=True, teardown_gap=0),
+                              Run(stream, first, second, 0.05, 0, teardown_after=True),
+                              Run(stream, second, stream.n_words, 0.05)])
+    zero_cycles = await zero_pad_run(bench)
+
+    slices = homes(bench)
+    tables = [ALL_TWO, CROSSING_TABLES[2], row_pads(3, 0)]
+    problems = []
+    in_line = 0
+    for run in range(len(tables)):
+        pads = junk_pads(bench)
+        for index, home in enumerate(slices):
+            pads[home] = tables[(run + index) % len(tables)]
+        await bench.run(pads)
+        timing = pad_timing(bench, zero_cycles)
+        label = f"run {run + 1} ({describe_pads(bench)})"
+        problems += timing_problems(bench, timing, label, exact=False)
+        for slot, events in timing.items():
+            exits = [event[2] for event in events if event[1] is not None]
+            for _, pad, teardown in events:
+                if pad is not None:
+                    continue
+                # a block that leaves one or two cycles ahead was in the line with the teardown
+                held = any(teardown - 2 <= exit_cycle < teardown for exit_cycle in exits)
+                in_line += held
+                if bench.pads[bench.home_of(slot)] == ALL_TWO and not held:
+                    problems.append(f"{label}: slot {slot} teardown at cycle {teardown} "
+                                    "found no block in the line")
+    dut._log.info("teardowns with blocks in the line: %d", in_line)
+    assert not problems, f"seed {bench.seed}:\n" + "\n".join(problems)
