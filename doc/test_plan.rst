@@ -142,7 +142,12 @@ Receive behaviour
    * - Lane map check and recovery
      - test_lane_side.MapErrorDuplicate, MapErrorRecovery, MapErrorOutOfRange
    * - Deinterleave of every kind, gaps, teardown
-     - deinterleave/test_deinterleave (all nine tests)
+     - deinterleave/test_deinterleave.mixed_kinds, kind_800g,
+       groups_of_several_phys, marker_positions, valid_gaps,
+       uncorrectable_words, teardown_and_restart, disabled_slots, random_mix
+   * - Row pad function, and delay, order and teardown in the gearbox pad line
+     - deinterleave/test_deinterleave.row_pads_function, pads_shift_blocks,
+       pads_never_reorder, pads_teardown_order
    * - Frame and multiframe alignment with bad FAW, CRC and MFAS
      - test_cov_oh_faults.OhFieldFaults
    * - Instance alignment, member IDs and teardown
