@@ -39,7 +39,6 @@ module kpf_inst_align
   logic       [    SLICES-1:0][     INST_W-1:0] slot_inst_d;
   logic       [    SLICES-1:0][SLICE_IDX_W-1:0] slot_base_d;
   logic       [NUM_GROUPS-1:0][     INST_W-1:0] grp_inst_d;
-  logic       [NUM_GROUPS-1:0][     SLICES-1:0] grp_member_d;
   logic       [NUM_GROUPS-1:0][     SLICES-1:0] grp_first_d;
 
   always_comb begin
@@ -56,46 +55,51 @@ module kpf_inst_align
       slot_member_d[s] = slice_cfg_i[s].en && grp_cfg_i[slice_cfg_i[s].group].en &&
           (s >= int'(slot_base_d[s])) && (s < int'(slot_base_d[s]) + int'(slot_inst_d[s]));
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        slot_hot_d[s][g]   = slot_member_d[s] && (slice_cfg_i[s].group == GROUP_IDX_W'(g));
-        grp_member_d[g][s] = slot_hot_d[s][g];
+        slot_hot_d[s][g] = slot_member_d[s] && (slice_cfg_i[s].group == GROUP_IDX_W'(g));
       end
     end
   end
 
   // SHAPE REGISTERS
-  logic       [    SLICES-1:0]                  slot_member_q;
   group_set_t [    SLICES-1:0]                  slot_hot_q;  // one-hot group of a member slot
   logic       [    SLICES-1:0][      GID_W-1:0] slot_gid_q;
   logic       [    SLICES-1:0][     INST_W-1:0] slot_inst_q;
   logic       [    SLICES-1:0][SLICE_IDX_W-1:0] slot_base_q;
   logic       [NUM_GROUPS-1:0][     INST_W-1:0] grp_inst_q;
-  logic       [NUM_GROUPS-1:0][     SLICES-1:0] grp_member_q;
   logic       [NUM_GROUPS-1:0][     SLICES-1:0] grp_first_q;  // slot BASE
-  group_set_t                                   grp_live_q;  // has a member slot
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_member_q <= '0;
-      slot_hot_q    <= '0;
-      slot_gid_q    <= '0;
-      slot_inst_q   <= '0;
-      slot_base_q   <= '0;
-      grp_inst_q    <= '0;
-      grp_member_q  <= '0;
-      grp_first_q   <= '0;
-      grp_live_q    <= '0;
+      slot_hot_q  <= '0;
+      slot_gid_q  <= '0;
+      slot_inst_q <= '0;
+      slot_base_q <= '0;
+      grp_inst_q  <= '0;
+      grp_first_q <= '0;
     end else begin
-      slot_member_q <= slot_member_d;
-      slot_hot_q    <= slot_hot_d;
-      slot_gid_q    <= slot_gid_d;
-      slot_inst_q   <= slot_inst_d;
-      slot_base_q   <= slot_base_d;
-      grp_inst_q    <= grp_inst_d;
-      grp_member_q  <= grp_member_d;
-      grp_first_q   <= grp_first_d;
+      slot_hot_q  <= slot_hot_d;
+      slot_gid_q  <= slot_gid_d;
+      slot_inst_q <= slot_inst_d;
+      slot_base_q <= slot_base_d;
+      grp_inst_q  <= grp_inst_d;
+      grp_first_q <= grp_first_d;
+    end
+  end
+
+  // DERIVED SHAPE
+  logic       [    SLICES-1:0]             slot_member;
+  logic       [NUM_GROUPS-1:0][SLICES-1:0] grp_member;
+  group_set_t                              grp_live;  // has a member slot
+
+  always_comb begin
+    for (int s = 0; s < SLICES; s++) begin
+      slot_member[s] = |slot_hot_q[s];
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        grp_live_q[g] <= |grp_member_d[g];
+        grp_member[g][s] = slot_hot_q[s][g];
       end
+    end
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      grp_live[g] = |grp_member[g];
     end
   end
 
@@ -140,7 +144,7 @@ module kpf_inst_align
 
     assign filling = |(slot_hot_q[s] & grp_filling);
     assign running = |(slot_hot_q[s] & grp_running);
-    assign flush_next = !slot_member_q[s] || |(slot_hot_q[s] & grp_flush_next);
+    assign flush_next = !slot_member[s] || |(slot_hot_q[s] & grp_flush_next);
 
     always_comb begin
       target = '0;
@@ -240,7 +244,7 @@ module kpf_inst_align
 
     // The group starts once its decoded shape is in place. A disable takes
     // effect at once.
-    assign grp_en[g] = grp_cfg_i[g].en && grp_live_q[g];
+    assign grp_en[g] = grp_cfg_i[g].en && grp_live[g];
     assign grp_filling[g] = (grp_state[g] == GRP_FILL);
     assign grp_running[g] = (grp_state[g] == GRP_RUN);
 
@@ -250,7 +254,7 @@ module kpf_inst_align
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .en_i        (grp_en[g]),
-        .member_i    (grp_member_q[g]),
+        .member_i    (grp_member[g]),
         .inst_count_i(grp_inst_q[g]),
         .first_mfas_i(first_mfas),
         .alive_i     (alive_q),
@@ -329,7 +333,7 @@ module kpf_inst_align
 
   // CHECKS
   for (genvar s = 0; s < SLICES; s++) begin : g_shape_check
-    `KPF_ASSERT(a_slot_one_group, $onehot0(slot_hot_q[s]) && (slot_member_q[s] == |slot_hot_q[s]))
+    `KPF_ASSERT(a_slot_one_group, $onehot0(slot_hot_q[s]))
   end
 
 `ifndef SYNTHESIS
