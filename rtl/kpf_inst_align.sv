@@ -134,6 +134,7 @@ module kpf_inst_align
   logic           [    SLICES-1:0]                   hold;
   logic           [    SLICES-1:0]                   full;
   entry_t         [    SLICES-1:0]                   head;
+  logic           [    SLICES-1:0][      MFAS_W-1:0] slot_mfas;
   logic           [    SLICES-1:0][FIFO_COUNT_W-1:0] fifo_count;
 
   for (genvar s = 0; s < SLICES; s++) begin : g_slot
@@ -145,15 +146,16 @@ module kpf_inst_align
     assign filling = |(slot_hot_q[s] & grp_filling);
     assign running = |(slot_hot_q[s] & grp_running);
     assign flush_next = !slot_member[s] || |(slot_hot_q[s] & grp_flush_next);
+    assign slot_mfas[s] = tag_i[s].mfas;
 
-    always_comb begin
-      target = '0;
-      for (int g = 0; g < NUM_GROUPS; g++) begin
-        if (slot_hot_q[s][g]) begin
-          target |= grp_target[g];
-        end
-      end
-    end
+    kpf_onehot_select #(
+        .COUNT(NUM_GROUPS),
+        .WIDTH(MFAS_W)
+    ) u_target_select (
+        .mask_i(slot_hot_q[s]),
+        .data_i(grp_target),
+        .data_o(target)
+    );
 
     // MEMBER CHECK, FIRST STAGE
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -233,14 +235,14 @@ module kpf_inst_align
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_grp
     logic [MFAS_W-1:0] first_mfas;
 
-    always_comb begin
-      first_mfas = '0;
-      for (int s = 0; s < SLICES; s++) begin
-        if (grp_first_q[g][s]) begin
-          first_mfas |= tag_i[s].mfas;
-        end
-      end
-    end
+    kpf_onehot_select #(
+        .COUNT(SLICES),
+        .WIDTH(MFAS_W)
+    ) u_first_select (
+        .mask_i(grp_first_q[g]),
+        .data_i(slot_mfas),
+        .data_o(first_mfas)
+    );
 
     // The group starts once its decoded shape is in place. A disable takes
     // effect at once.
@@ -303,14 +305,14 @@ module kpf_inst_align
 
     assign leave = |(slot_hot_q[p] & grp_deliver);
 
-    always_comb begin
-      leave_entry = '0;
-      for (int s = 0; s < SLICES; s++) begin
-        if (port_sel_q[p][s]) begin
-          leave_entry |= head[s];
-        end
-      end
-    end
+    kpf_onehot_select #(
+        .COUNT(SLICES),
+        .WIDTH(ENTRY_W)
+    ) u_leave_select (
+        .mask_i(port_sel_q[p]),
+        .data_i(head),
+        .data_o(leave_entry)
+    );
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -334,6 +336,10 @@ module kpf_inst_align
   // CHECKS
   for (genvar s = 0; s < SLICES; s++) begin : g_shape_check
     `KPF_ASSERT(a_slot_one_group, $onehot0(slot_hot_q[s]))
+  end
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_first_check
+    `KPF_ASSERT(a_group_one_first, grp_live[g] |-> $onehot(grp_first_q[g]))
   end
 
 `ifndef SYNTHESIS

@@ -14,6 +14,7 @@ rtl/kpf_deinterleave_gearbox.sv
 rtl/kpf_deinterleave.sv
 rtl/kpf_oh_extract_crc.sv
 rtl/kpf_oh_extract.sv
+rtl/kpf_onehot_select.sv
 rtl/kpf_inst_align_fifo.sv
 rtl/kpf_inst_align_grp.sv
 rtl/kpf_inst_align.sv

@@ -1,5 +1,6 @@
 rtl/kpf_pkg.sv
 rtl/kpf_ram_1r1w.sv
+rtl/kpf_onehot_select.sv
 rtl/kpf_inst_align_fifo.sv
 rtl/kpf_inst_align_grp.sv
 rtl/kpf_inst_align.sv
