@@ -45,6 +45,7 @@ class KpfBaseTest(pyuvm.uvm_test):
     lock_periods = 4
     compare_frames = 6
     check_latency = False
+    fixed_latency = False
 
     def build_phase(self):
         self.env = KpfEnv("env", self)
@@ -183,14 +184,18 @@ class KpfBaseTest(pyuvm.uvm_test):
         return self.env.cycle() - self.env.lanes.start_cycle
 
     # SCOREBOARD
-    def attach(self, group, frames=None, latency=True, restarts=False, silent=None):
-        """Check the group's member ports block for block against the model."""
+    def attach(self, group, frames=None, latency=True, restarts=False, silent=None, fixed_latency=False):
+        """Check the group's member ports block for block against the model.
+
+        With fixed_latency every compared block must leave exactly
+        LATENCY_FIXED cycles after its time.
+        """
         frames = self.frames_compared if frames is None else frames
         silent = group.silent if silent is None else silent
         group.check = self.env.scoreboard.add_group(
             group.name, group.ports, group.streams(), target_blocks=frames * group.blocks_per_frame,
-            input_cycle=self.scenario.input_cycle(group) if latency else None, dec_latency=self.dec_latency,
-            silent=silent, restarts=restarts)
+            input_cycle=self.scenario.input_cycle(group) if latency or fixed_latency else None,
+            dec_latency=self.dec_latency, silent=silent, restarts=restarts, fixed_latency=fixed_latency)
         self.env.watchdog.reports.append(lambda check=group.check: self.env.scoreboard.summary(check))
         return group.check
 
@@ -238,8 +243,9 @@ class KpfBaseTest(pyuvm.uvm_test):
         for watch in self.watches:
             compared = sum(min(run.compared) for run in watch.runs)
             self.logger.info(f"{watch.name}: latency {watch.latency_min}..{watch.latency_max} cycles "
-                             f"over {compared} blocks per member")
-            if self.check_latency:
+                             f"over {compared} blocks per member, blocks per latency "
+                             f"{self.env.scoreboard.latency_spread(watch)}")
+            if self.check_latency or self.fixed_latency:
                 self.check(watch.latency_max is not None, f"{watch.name}: no latency was measured")
 
     # LOCK
@@ -518,7 +524,8 @@ class KpfBaseTest(pyuvm.uvm_test):
         env.watchdog.arm(bound)
         await self.setup_dut()
         self.watches = [self.attach(group, frames=0, latency=self.check_latency, restarts=True,
-                                    silent=not require_output) for group in scenario.groups]
+                                    silent=not require_output, fixed_latency=self.fixed_latency)
+                        for group in scenario.groups]
         if enable_after is None:
             for group in scenario.groups:
                 await self.enable(group)

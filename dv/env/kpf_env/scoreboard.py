@@ -1,3 +1,4 @@
+from collections import Counter
 from dataclasses import dataclass, field
 
 import pyuvm
@@ -7,6 +8,10 @@ from .monitors import BLOCK_BITS, BlockCycle, PORTS
 from .report import ErrorLog
 
 LATENCY_MAX = 64
+
+# Every block of a PHY whose lanes share one bit offset and are valid in
+# every cycle leaves exactly this long after its time.
+LATENCY_FIXED = 25
 
 # A group that may restart and shows no block for this long has stopped, and
 # its next block must open a new run with an OH block on every member port.
@@ -44,6 +49,7 @@ class GroupCheck:
     streams: list                    # ExpectedStream per member
     input_cycle: object = None       # (member, position) -> cycle of the block's last bit
     dec_latency: int = 0
+    fixed_latency: bool = False      # every block must leave after exactly LATENCY_FIXED cycles
     target_blocks: int = 0           # blocks per member before the group is finished
     silent: bool = False
     restarts: bool = False
@@ -61,6 +67,8 @@ class GroupCheck:
     latency_min: int = None
     latency_max: int = None
     latency_over: int = 0
+    latency_off: int = 0             # blocks of a fixed-latency group that left at another latency
+    latencies: Counter = field(default_factory=Counter)
     last_exact: list = field(default_factory=list)
     finished: Event = None
 
@@ -105,10 +113,12 @@ class Scoreboard(pyuvm.uvm_subscriber):
 
     # GROUP BOOKKEEPING
     def add_group(self, name, ports, streams, target_blocks=0, input_cycle=None, dec_latency=0, silent=False,
-                  restarts=False):
+                  restarts=False, fixed_latency=False):
+        if fixed_latency and input_cycle is None:
+            raise ValueError(f"{name}: a fixed latency needs the input cycle of every block")
         check = GroupCheck(name=name, ports=list(ports), streams=list(streams), input_cycle=input_cycle,
-                           dec_latency=dec_latency, target_blocks=0 if silent else target_blocks, silent=silent,
-                           restarts=restarts)
+                           dec_latency=dec_latency, fixed_latency=fixed_latency,
+                           target_blocks=0 if silent else target_blocks, silent=silent, restarts=restarts)
         check.mask = sum(1 << port for port in check.ports)
         check.wraps = [0] * len(check.ports)
         check.last_exact = [None] * len(check.ports)
@@ -273,6 +283,12 @@ class Scoreboard(pyuvm.uvm_subscriber):
         latency = cycle - source - check.dec_latency
         check.latency_min = latency if check.latency_min is None else min(check.latency_min, latency)
         check.latency_max = latency if check.latency_max is None else max(check.latency_max, latency)
+        check.latencies[latency] += 1
+        if check.fixed_latency and latency != LATENCY_FIXED:
+            check.latency_off += 1
+            if check.latency_off <= 4:
+                self.errors(f"{check.name} cycle {cycle}: port {port} position {position} left with latency "
+                            f"{latency} cycles, {LATENCY_FIXED} expected")
         if latency > LATENCY_MAX:
             check.latency_over += 1
             if check.latency_over == 1:
@@ -280,6 +296,11 @@ class Scoreboard(pyuvm.uvm_subscriber):
                             f"left with latency {latency} cycles")
 
     # END OF TEST
+    @staticmethod
+    def latency_spread(check):
+        """Blocks per latency in cycles, as 24:10 25:1540."""
+        return " ".join(f"{latency}:{count}" for latency, count in sorted(check.latencies.items())) or "none"
+
     def summary(self, check):
         runs = "; ".join(
             f"cycle {run.start_cycle} frame {run.start_frame} MFAS {run.start_mfas} compared {min(run.compared)}"
@@ -301,6 +322,12 @@ class Scoreboard(pyuvm.uvm_subscriber):
                                 f"compared per member")
             if check.latency_over:
                 self.errors(f"{check.name}: {check.latency_over} blocks exceeded {LATENCY_MAX} cycles of latency")
+            if check.fixed_latency:
+                if check.latency_max is None:
+                    self.errors(f"{check.name}: no latency was measured")
+                elif check.latency_off:
+                    self.errors(f"{check.name}: {check.latency_off} blocks left at a latency other than "
+                                f"{LATENCY_FIXED} cycles, {self.latency_spread(check)}")
         if self.stray_blocks:
             self.logger.error(f"scoreboard: {self.stray_blocks} blocks left ports of no checked group")
         self.errors.dump(self.logger, "scoreboard")
