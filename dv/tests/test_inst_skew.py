@@ -8,7 +8,6 @@ from kpf_env.regs import GroupStatus
 from kpf_env.scenario import (
     GroupSetup,
     aligned_group,
-    delay_phy,
     frames_for,
     place_instance_lag,
     place_phy_skew,
@@ -22,7 +21,6 @@ LAG_FRAMES = range(2, 30)
 class SkewTest(KpfBaseTest):
     setup = GroupSetup(index=0, kind=0, nphy=2, base=0, m=4, gid=0x2B)
     compare_frames = 5
-    enable_delay = 0
 
     def make_scenario(self):
         self.rng = random.Random(self.seed)
@@ -30,7 +28,7 @@ class SkewTest(KpfBaseTest):
         self.place(part)
         self.instance_lag = self.placed_lag(part)
         parts = [part] + self.other_parts()
-        frames = frames_for(parts, self.compare_frames, extra_cycles=self.enable_delay)
+        frames = frames_for(parts, self.compare_frames, extra_cycles=self.enable_after or 0)
         for other in parts:
             other.extend_to(frames)
         return self.scenario_of(parts)
@@ -208,11 +206,14 @@ class PhySkew1100ns(SkewTest):
 class FramePhase:
     """Lag on a bonded 2 x 100G group, placed at the target frame, with that frame on a chosen phase.
 
-    Every lane is at bit offset 0. At m = 4 a frame is 10400 bits, so frame f
-    starts at bit 20 * (f mod 3) of a lane word and the block cadence repeats
-    every three frames. The phase of the target frame is f mod 3. The late PHY
-    gets the largest delay that still gives the lag at the target frame, so the
-    lag can be one more at the other frames.
+    The lanes of the leading PHY are at bit offset lead_offset and those of
+    the late PHY at late_offset, both 0 unless a test sets them. At m = 4 a
+    frame is 10400 bits, so frame f starts at bit (20 f - offset) mod 60 of a
+    lane word and the block cadence repeats every three frames. The phase of
+    the target frame is f mod 3. The late PHY gets the largest delay that
+    still gives the lag at the target frame, so the lag can be one more at the
+    other frames. With earliest it gets the smallest, so that one cycle less
+    gives a lag one smaller and the lag can be one less at the other frames.
 
     The target frame depends on when the slots align, which the model does
     not predict, so expected_target is the frame seen with this placement and
@@ -227,36 +228,33 @@ class FramePhase:
     phase = 0
     enable_frames = 0
     expected_target = 15
+    lead_offset = 0
+    late_offset = 0
+    earliest = False
 
     @property
-    def enable_delay(self):
+    def enable_after(self):
         return math.ceil(self.enable_frames * fmt.period_bits(self.setup.m) / fmt.WORD_BITS)
 
     def place(self, part):
-        for phy in range(part.cfg.nphy):
-            delay_phy(part, phy, 0, 0)
         part.extend_to(self.expected_target + 10)
-        estimate, _ = place_instance_lag(part, self.lag, self.late_phy, frames=[self.expected_target])
-        fitting = []
-        for delay in range(estimate - 4, estimate + 8):
-            delay_phy(part, self.late_phy, delay, 0)
-            if part.instance_lag(self.expected_target) == self.lag:
-                fitting.append(delay)
-        delay = max(fitting)
-        delay_phy(part, self.late_phy, delay, 0)
-        part.refresh()
-        self.logger.info(f"PHY {self.late_phy} is {delay} cycles late, every lane at bit offset 0, "
-                         f"enable {self.enable_delay} cycles after the lanes start")
+        delay, _ = place_instance_lag(part, self.lag, self.late_phy, frames=[self.expected_target],
+                                      lead_offset=self.lead_offset, late_offset=self.late_offset,
+                                      earliest=self.earliest)
+        self.logger.info(f"PHY {self.late_phy} is {delay} cycles late at bit offset {self.late_offset}, the "
+                         f"other PHY at bit offset {self.lead_offset}, enable {self.enable_after} cycles after "
+                         f"the lanes start")
+
+    def frame_start_bits(self, frame):
+        """Bit of a lane word at which the frame starts, on the leading and on the late PHY."""
+        start = frame * fmt.period_bits(self.setup.m)
+        return [(start - offset) % fmt.WORD_BITS for offset in (self.lead_offset, self.late_offset)]
 
     def placed_lag(self, part):
         lags = part.instance_lags(range(self.expected_target - 3, self.expected_target + 3))
         self.logger.info(f"instance lag {lags} blocks over frames {self.expected_target - 3} to "
                          f"{self.expected_target + 2}")
         return part.instance_lag(self.expected_target)
-
-    async def start(self, scenario, require_output=True):
-        # The lanes run before the enable here, to place the target frame.
-        await super().start(scenario, require_output, enable_after=self.enable_delay)
 
     async def note_target(self, part):
         """Find the target frame from the first slot's MFAS around the end of WAIT."""
@@ -280,9 +278,10 @@ class FramePhase:
         target = self.expected_target
         self.logger.info(f"{part.name} left WAIT for {state} by cycle {env.cycle()} with slot {port} at MFAS "
                          f"{previous} to {after}, so the target is frame {' or '.join(map(str, frames))}")
+        lead_bit, late_bit = self.frame_start_bits(target)
         self.logger.info(f"expected target frame {target}, MFAS {part.tx.mfas(target)}, phase {target % 3}, "
-                         f"starting at bit {target * fmt.period_bits(self.setup.m) % fmt.WORD_BITS} of a lane word, "
-                         f"instance lag {part.instance_lag(target)} blocks")
+                         f"starting at bit {lead_bit} of a lane word of the leading PHY and at bit {late_bit} "
+                         f"of the late PHY, instance lag {part.instance_lag(target)} blocks")
         self.check(target % 3 == self.phase, f"target frame {target} is not on phase {self.phase}")
         self.check(target in frames, f"target frame {' or '.join(map(str, frames))}, {target} expected")
 

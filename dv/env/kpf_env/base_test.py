@@ -46,6 +46,7 @@ class KpfBaseTest(pyuvm.uvm_test):
     compare_frames = 6
     check_latency = False
     fixed_latency = False
+    enable_after = None              # cycles the lanes run before start() enables the groups
 
     def build_phase(self):
         self.env = KpfEnv("env", self)
@@ -510,10 +511,12 @@ class KpfBaseTest(pyuvm.uvm_test):
     async def start(self, scenario, require_output=True, enable_after=None):
         """Enable every group of a scenario and compare each run by run, with no target.
 
-        With enable_after, the lanes start first and the groups are enabled
-        that many cycles later.
+        With enable_after, or the test's own enable_after, the lanes start
+        first and the groups are enabled that many cycles later.
         """
         env = self.env
+        if enable_after is None:
+            enable_after = self.enable_after
         self.scenario = scenario
         scenario.start_cycle = lambda: env.lanes.start_cycle
         bound = (math.ceil(scenario.frames * scenario.period_cycles) + (enable_after or 0)

@@ -357,29 +357,47 @@ def delay_phy(group, phy, delay, offset=None):
             plan.offset = offset
 
 
-def place_instance_lag(group, lag, late_phy, frames=range(2, 20)):
+def place_instance_lag(group, lag, late_phy, frames=range(2, 20), lead_offset=None, late_offset=None,
+                       earliest=False):
     """Delay one PHY of a bonded group until the instance lag is exactly `lag` at every frame.
 
-    The lanes of each PHY keep one bit offset. The late PHY's offset is
+    The lanes of each PHY keep one bit offset, the other PHYs that of the
+    first lane unless lead_offset is given. The late PHY's offset is
     searched as well, because with equal offsets the lag can alternate
-    between two values from frame to frame.
+    between two values from frame to frame, and the first delay and offset
+    that fit are taken.
+
+    With late_offset the late PHY keeps that offset and the largest delay
+    that fits is taken, or with earliest the smallest. These are the two
+    edges of the lag, one cycle away from a lag one block longer or shorter.
     """
-    lead_offset = group.plans[0].offset
+    lead_offset = group.plans[0].offset if lead_offset is None else lead_offset
     for phy in range(group.cfg.nphy):
         if phy != late_phy:
             delay_phy(group, phy, 0, lead_offset)
     per_block = fmt.BLOCK_BITS / (fmt.WORD_BITS * 4)
     estimate = int(lag * per_block * fmt.period_symbols(group.cfg.m) / fmt.payload_symbols(group.cfg.m))
+    offsets = range(fmt.WORD_BITS) if late_offset is None else [late_offset]
+    fitting = []
     for delay in range(estimate - 8, estimate + 16):
-        for offset in range(fmt.WORD_BITS):
+        for offset in offsets:
             delay_phy(group, late_phy, delay, offset)
             if group.instance_lags(frames[:1]) != [lag]:
                 continue
             lags = group.instance_lags(frames)
             if min(lags) == max(lags) == lag:
-                group.refresh()
-                return delay, offset
-    raise ValueError(f"no PHY delay gives an instance lag of {lag} blocks")
+                fitting.append((delay, offset))
+                break
+        if fitting and late_offset is None:
+            break
+    if not fitting:
+        raise ValueError(f"no PHY delay gives an instance lag of {lag} blocks")
+    if late_offset is not None and not estimate - 8 < fitting[0][0] <= fitting[-1][0] < estimate + 15:
+        raise ValueError(f"delays {fitting[0][0]} to {fitting[-1][0]} reach the end of the searched range")
+    delay, offset = fitting[0] if earliest or late_offset is None else fitting[-1]
+    delay_phy(group, late_phy, delay, offset)
+    group.refresh()
+    return delay, offset
 
 
 def place_phy_skew(group, rng, lane_lag, skew, late_phy, frames=range(1, 7)):
