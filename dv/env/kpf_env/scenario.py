@@ -335,14 +335,17 @@ def phy_skew(group, stalls):
     group.phy_stalls = list(stalls)
 
 
-def exact_lane_lag(group, lag, rng, phys=None):
-    """Give every lane of each PHY one bit offset and set the PHY's lane lag to exactly lag."""
+def exact_lane_lag(group, lag, rng, phys=None, offset=None):
+    """Give every lane of each PHY one bit offset and set the PHY's lane lag to exactly lag.
+
+    The offset is drawn per PHY unless one is given for them all.
+    """
     tx = group.tx
     phys = range(group.cfg.nphy) if phys is None else phys
     for phy in phys:
-        offset = rng.randint(0, 59)
+        phy_offset = rng.randint(0, 59) if offset is None else offset
         for plan in phy_plans(group.plans, tx, phy):
-            plan.offset = offset
+            plan.offset = phy_offset
         set_lane_lag(group.plans, tx, phy, lag, rng)
         measured = lane_lag_range(group.plans, tx, phy)
         if measured != (lag, lag):
