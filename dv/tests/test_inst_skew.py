@@ -16,6 +16,7 @@ from kpf_model import format as fmt
 from kpf_model.timing import target_frame
 
 LAG_FRAMES = range(2, 30)
+LAG_LIMIT = 512
 
 
 class SkewTest(KpfBaseTest):
@@ -146,11 +147,20 @@ class InstanceLag513(SkewTest):
 
         blocks = [env.blocks.blocks[port] for port in skewed.ports]
         last = [env.blocks.last_valid_cycle[port] for port in skewed.ports]
+        runs = [(run.start_frame, skewed.instance_lag(run.start_frame)) for run in skewed_watch.runs]
         self.logger.info(f"alarm seen by cycle {alarm_cycle}, blocks on the skewed group's ports {blocks}, "
-                         f"last in cycles {last}, runs {len(skewed_watch.runs)}")
-        quiet = int(8 * skewed.period_cycles)
-        self.check(all(cycle is None or cycle < env.cycle() - quiet for cycle in last),
-                   f"the skewed group still sends blocks, last in cycles {last} at cycle {env.cycle()}")
+                         f"last in cycles {last}, runs from (target frame, instance lag) {runs}")
+
+        # The group aligns again by itself after the alarm. Where the lag
+        # alternates between 512 and 513 from frame to frame, it can then run
+        # from a later target at 512, which is correct.
+        over = [run for run in runs if run[1] > LAG_LIMIT]
+        self.check(not over, f"the skewed group ran from targets over the limit, (frame, lag) {over}")
+        rerun = len(over) < len(runs)
+        if not rerun:
+            quiet = int(8 * skewed.period_cycles)
+            self.check(all(cycle is None or cycle < env.cycle() - quiet for cycle in last),
+                       f"the skewed group still sends blocks, last in cycles {last} at cycle {env.cycle()}")
         skew = await self.read_counter("GRP_SKEW_CNT", group)
         self.logger.info(f"GRP_SKEW_CNT[{group}] reads {skew}")
         self.check(skew >= 1, f"GRP_SKEW_CNT[{group}] reads {skew}")
@@ -158,7 +168,7 @@ class InstanceLag513(SkewTest):
         self.check(status0 & (0x0101_0101 << group) == 0,
                    f"IRQ_STATUS0 reads 0x{status0:08x}, a lane alarm on a group without lane skew")
         status = GroupStatus.decode(await self.read_counter("GRP_STATUS", group))
-        self.check(status.state != "RUN" and not status.member_error and not status.map_error,
+        self.check((rerun or status.state != "RUN") and not status.member_error and not status.map_error,
                    f"skewed group status {status}")
 
         # THE OTHER GROUP RUNS ON
@@ -361,3 +371,45 @@ class InstanceLag513Phase2(FramePhase, InstanceLag513):
     phase = 2
     enable_frames = 4
     expected_target = 17
+
+
+# LAG LIMIT AT EVERY OFFSET AND PHASE
+# Bit offset of the late PHY, then of the leading PHY
+OFFSETS = ((0, 33), (10, 47), (25, 4), (40, 18), (59, 29))
+
+# Frame periods from the lanes to the enable, and the target frame they gave
+# in simulation. An enable at once gave frame 16 at some of these offsets, so
+# phase 0 waits five periods for frame 18.
+PHASE_ENABLES = {0: (5, 18), 1: (3, 16), 2: (4, 17)}
+
+
+class InstanceLagOverAtPhase(FramePhase, InstanceLag513):
+    """Lag 513 from the smallest delay of the late PHY that gives it, one cycle away from 512."""
+
+    lag = 513
+    earliest = True
+
+
+def phase_test(base, lag, late_offset, lead_offset, phase, seed):
+    enable_frames, target = PHASE_ENABLES[phase]
+    start = (target * fmt.period_bits(base.setup.m) - late_offset) % fmt.WORD_BITS
+    outcome = "passes" if lag == 512 else "raises the alarm and silences the group at that target"
+    attributes = {
+        "__doc__": f"Lag {lag} with the late PHY at bit offset {late_offset} and its target frame starting at bit "
+                   f"{start} of a lane word {outcome}.",
+        "seed": seed,
+        "lag": lag,
+        "phase": phase,
+        "enable_frames": enable_frames,
+        "expected_target": target,
+        "late_offset": late_offset,
+        "lead_offset": lead_offset,
+    }
+    return pyuvm.test()(type(f"InstanceLag{lag}Offset{late_offset}Phase{phase}", (base,), attributes))
+
+
+for index, (late_offset, lead_offset) in enumerate(OFFSETS):
+    for phase in PHASE_ENABLES:
+        seed = 6510 + 6 * index + 2 * phase
+        phase_test(InstanceLagAtPhase, 512, late_offset, lead_offset, phase, seed)
+        phase_test(InstanceLagOverAtPhase, 513, late_offset, lead_offset, phase, seed + 1)
