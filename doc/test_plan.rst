@@ -37,7 +37,8 @@ Use cases
        at most 64 cycles at zero skew
      - test_full_load.Full800G, Full400GTwoGroups, Full400GBonded,
        Full200GFourGroups, Full200GBonded, Full100GEightGroups, FullBondedMix,
-       test_bringup_100g.BringupM4Aligned
+       test_bringup_100g.BringupM4Aligned, test_latency (all seventeen tests,
+       which require the fixed latency of every block)
    * - 3. Ride-through of line errors: marker hits, four misses, uncorrectable
        spans, PRBS with no false lock
      - test_line_errors.MarkerHits, MarkerMisses, UncorrectableSpans,
@@ -51,7 +52,9 @@ Use cases
      - test_lane_side.LaneLag126, LaneLag128, LaneLag129,
        test_inst_skew.InstanceLag463, InstanceLag512, InstanceLag513,
        PhySkew1100ns, InstanceLag512Phase0, InstanceLag512Phase1,
-       InstanceLag512Phase2, InstanceLag513Phase2,
+       InstanceLag512Phase2, InstanceLag513Phase2, and InstanceLag512 and
+       InstanceLag513 at late PHY offsets 0, 10, 25, 40 and 59 on each frame
+       phase (InstanceLag512Offset0Phase0 to InstanceLag513Offset59Phase2),
        inst_align/test_inst_align.lag_at_limit, lag_over_limit,
        lag_at_limit_each_phase, lag_over_limit_each_phase
 
