@@ -64,7 +64,11 @@ module kpf_fv_deinterleave_gearbox
   always_comb begin
     pads_legal = 1'b1;
     for (int row = 0; row < SYMS_PER_WORD; row++) begin
-      if (row_pad_i[row] > ROW_PAD_W'(ROW_PAD_MAX)) begin
+      if (row_pad_i.pad[row] > ROW_PAD_W'(ROW_PAD_MAX)) begin
+        pads_legal = 1'b0;
+      end
+      if ((row_pad_i.split_row == SYM_POS_W'(row)) && (row_pad_i.split_bit < BIT_PHASE_W'(SYM_W))
+          && (row_pad_i.pad[row] == ROW_PAD_W'(ROW_PAD_MAX))) begin
         pads_legal = 1'b0;
       end
     end
@@ -88,22 +92,34 @@ module kpf_fv_deinterleave_gearbox
 
   // PAD OF EACH BLOCK
   // Taken again from the inputs: the last bit of a block is chunk bit
-  // BLK_W - 1 - fill, in the chunk row that holds that bit.
-  logic        [SYM_POS_W-1:0] last_row;
-  logic        [ROW_PAD_W-1:0] pad_in;
-  logic        [ROW_PAD_W-1:0] pad1_q;
-  logic        [ROW_PAD_W-1:0] pad2_q;
-  int unsigned                 last_bit;
+  // BLK_W - 1 - fill, in the chunk row and symbol bit that hold it. The pad is
+  // read from row_pad_i a cycle later, when the gearbox reads it.
+  logic        [  SYM_POS_W-1:0] last_row;
+  logic        [BIT_PHASE_W-1:0] last_sym_bit;
+  logic        [  SYM_POS_W-1:0] row1_q;
+  logic        [BIT_PHASE_W-1:0] sym_bit1_q;
+  logic        [  ROW_PAD_W-1:0] pad_in;
+  logic        [  ROW_PAD_W-1:0] pad2_q;
+  int unsigned                   last_bit;
 
   always_comb begin
     last_bit = BLK_W - 1 - int'(u_gbx.fill_q);
     last_row = '0;
+    last_sym_bit = '0;
     for (int row = 0; row < SYMS_PER_WORD; row++) begin
-      if ((last_bit >= row * ROW_BITS) && (last_bit < (row + 1) * ROW_BITS)) begin
-        last_row = SYM_POS_W'(row);
+      for (int lane = 0; lane < LANES_PER_SLICE; lane++) begin
+        for (int bit_index = 0; bit_index < SYM_W; bit_index++) begin
+          if (last_bit == row * ROW_BITS + lane * SYM_W + bit_index) begin
+            last_row = SYM_POS_W'(row);
+            last_sym_bit = BIT_PHASE_W'(bit_index);
+          end
+        end
       end
     end
-    pad_in = row_pad_i[last_row];
+    pad_in = row_pad_i.pad[row1_q];
+    if ((row1_q == row_pad_i.split_row) && (sym_bit1_q >= row_pad_i.split_bit)) begin
+      pad_in = pad_in + ROW_PAD_W'(1);
+    end
   end
 
   // BLOCK LEDGER
@@ -149,7 +165,8 @@ module kpf_fv_deinterleave_gearbox
       teardown_in_q  <= 1'b0;
       teardown_out_q <= 1'b0;
       blk_out_q      <= 1'b0;
-      pad1_q         <= '0;
+      row1_q         <= '0;
+      sym_bit1_q     <= '0;
       pad2_q         <= '0;
       now_q          <= '0;
       made_q         <= '0;
@@ -160,8 +177,9 @@ module kpf_fv_deinterleave_gearbox
       teardown_in_q  <= enable_i && teardown_i;
       teardown_out_q <= teardown;
       blk_out_q      <= blk.valid;
-      pad1_q         <= pad_in;
-      pad2_q         <= enable_i ? pad1_q : '0;
+      row1_q         <= last_row;
+      sym_bit1_q     <= last_sym_bit;
+      pad2_q         <= enable_i ? pad_in : '0;
       now_q          <= now_q + 1'b1;
       if (!enable_i) begin
         sent_q <= made_q;
@@ -306,8 +324,10 @@ module kpf_fv_deinterleave_gearbox
       assert (!u_gbx.teardown_line_q[LINE_SLOTS-1] || (!u_gbx.ctl2_q.out && !u_gbx.ctl1_q.out));
       f_teardown_gap_late : assert (!u_gbx.teardown_line_q[LINE_SLOTS-2] || !u_gbx.ctl2_q.out);
       f_teardown_line : assert (&teardown_ok);
-      f_pad_stage1 : assert (!u_gbx.ctl1_q.out || (u_gbx.ctl1_q.pad == pad1_q));
-      f_pad_legal1 : assert (!u_gbx.ctl1_q.out || (pad1_q <= ROW_PAD_W'(ROW_PAD_MAX)));
+      f_row1_range : assert (row1_q < SYM_POS_W'(SYMS_PER_WORD));
+      f_sym_bit1_range : assert (sym_bit1_q < BIT_PHASE_W'(SYM_W));
+      f_place_stage1 :
+      assert (!u_gbx.ctl1_q.out || ((u_gbx.ctl1_q.row == row1_q) && (u_gbx.ctl1_q.bit_in_sym == sym_bit1_q)));
       f_pad_legal2 : assert (!u_gbx.ctl2_q.out || (pad2_q <= ROW_PAD_W'(ROW_PAD_MAX)));
     end
   end

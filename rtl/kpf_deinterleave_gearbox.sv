@@ -60,18 +60,30 @@ module kpf_deinterleave_gearbox
     assign next_mask[sym] = fill_q > FILL_W'(BLK_W - SYM_W * sym - SYM_W);
   end
 
-  // LAST ROW
-  // The block ends at chunk bit BLK_W - 1 - fill, in chunk row (BLK_W - 1 -
-  // fill) / ROW_BITS. That is also its row in the lane word, because only the
-  // chunk after a marker starts at a later row, and it never ends a block: the
-  // gearbox is empty at the marker and the chunk is shorter than a block.
+  // LAST BIT
+  // The block ends at chunk bit BLK_W - 1 - fill. Its row in the chunk is also
+  // its row in the lane word, because only the chunk after a marker starts at
+  // a later row, and it never ends a block: the gearbox is empty at the marker
+  // and the chunk is shorter than a block.
+  logic [   FILL_W-1:0] last_bit;
   logic [SYM_POS_W-1:0] last_row;
+  logic [   FILL_W-1:0] row_bit;
+  logic [  FINE_W-1:0] sym_bit;
 
   always_comb begin
+    last_bit = FILL_W'(BLK_W - 1) - fill_q;
     last_row = '0;
+    row_bit  = last_bit;
     for (int row = 1; row < SYMS_PER_WORD; row++) begin
-      if (fill_q <= FILL_W'(BLK_W - 1 - ROW_BITS * row)) begin
+      if (last_bit >= FILL_W'(ROW_BITS * row)) begin
         last_row = SYM_POS_W'(row);
+        row_bit  = last_bit - FILL_W'(ROW_BITS * row);
+      end
+    end
+    sym_bit = FINE_W'(row_bit);
+    for (int lane = 1; lane < LANES_PER_SLICE; lane++) begin
+      if (row_bit >= FILL_W'(SYM_W * lane)) begin
+        sym_bit = FINE_W'(row_bit - FILL_W'(SYM_W * lane));
       end
     end
   end
@@ -119,6 +131,8 @@ module kpf_deinterleave_gearbox
     logic                 err;
     logic                 clear;
     logic                 teardown;
+    logic [SYM_POS_W-1:0] row;
+    logic [FINE_W-1:0]    bit_in_sym;
     logic [ROW_PAD_W-1:0] pad;
     logic [FILL_W-1:0]    base;
     logic [FILL_W-1:0]    after;
@@ -134,13 +148,10 @@ module kpf_deinterleave_gearbox
     ctl1_d.err = err_q || err_hit_cur;
     ctl1_d.clear = clear;
     ctl1_d.teardown = enable_i && teardown_i;
+    ctl1_d.row = last_row;
+    ctl1_d.bit_in_sym = sym_bit;
     ctl1_d.pad = '0;
-    for (int row = 0; row < SYMS_PER_WORD; row++) begin
-      if (last_row == SYM_POS_W'(row)) begin
-        ctl1_d.pad = row_pad_i[row];
-      end
-    end
-    ctl1_d.base  = fill_q;
+    ctl1_d.base = fill_q;
     ctl1_d.after = fill_d;
   end
 
@@ -155,9 +166,23 @@ module kpf_deinterleave_gearbox
   end
 
   // COARSE SHIFT
+  gbx_ctl_t             ctl2_d;
   gbx_ctl_t             ctl2_q;
   logic     [BUF_W-1:0] coarse_d;
   logic     [BUF_W-1:0] coarse_q;
+
+  // PAD
+  always_comb begin
+    ctl2_d = ctl1_q;
+    for (int row = 0; row < SYMS_PER_WORD; row++) begin
+      if (ctl1_q.row == SYM_POS_W'(row)) begin
+        ctl2_d.pad = row_pad_i.pad[row];
+      end
+    end
+    if ((ctl1_q.row == row_pad_i.split_row) && (ctl1_q.bit_in_sym >= row_pad_i.split_bit)) begin
+      ctl2_d.pad = ctl2_d.pad + ROW_PAD_W'(1);
+    end
+  end
 
   assign coarse_d = BUF_W'(data1_q) << {ctl1_q.base[FILL_W-1:FINE_W], FINE_W'(0)};
 
@@ -169,7 +194,7 @@ module kpf_deinterleave_gearbox
       ctl2_q   <= '0;
       coarse_q <= '0;
     end else begin
-      ctl2_q   <= ctl1_q;
+      ctl2_q   <= ctl2_d;
       coarse_q <= coarse_d;
     end
   end
@@ -263,7 +288,7 @@ module kpf_deinterleave_gearbox
   // CHECKS
   logic unused_ctl;
 
-  assign unused_ctl = ^ctl2_q.base[FILL_W-1:FINE_W];
+  assign unused_ctl = ^{ctl2_q.base[FILL_W-1:FINE_W], ctl2_q.row, ctl2_q.bit_in_sym};
 
   `KPF_ASSERT(a_count_range, count_i <= SYM_COUNT_W'(IN_SYMS))
   `KPF_ASSERT(a_fill_below_block, fill_q < FILL_W'(BLK_W))
@@ -277,6 +302,7 @@ module kpf_deinterleave_gearbox
   // The pad line moves the teardown two cycles later, so the chunk after it
   // must be empty to keep the next block behind it.
   `KPF_ASSERT(a_empty_after_teardown, teardown_i |=> (count_i == '0))
+  `KPF_ASSERT(a_pad_in_line, ctl2_d.out |-> (ctl2_d.pad <= ROW_PAD_W'(ROW_PAD_MAX)))
   `KPF_ASSERT(a_line_slot_free, blk_d.valid |-> !shifted[slot].valid)
   `KPF_COVER(c_marker_completes_block, marker_i && block_done && (after == '0))
   `KPF_COVER(c_marker_on_empty, marker_i && (fill_q == '0) && (count_i == '0))

@@ -148,31 +148,33 @@ package kpf_pkg;
   typedef struct packed {logic teardown;} kpf_phy_ctl_t;
 
   // ROW PADS
-  // A symbol can leave the lane pipeline up to ROW_PAD_MAX cycles after the
-  // lane word that brought its last bit. Per PHY, each row (symbol position)
-  // of the deskewed words gets the cycles it must still wait to make that
-  // delay the same for every row.
+  // A bit can leave the lane pipeline up to ROW_PAD_MAX cycles after the lane
+  // word that brought it. Per PHY, a block ending in a given row (symbol
+  // position) of the deskewed words gets the cycles it must still wait to make
+  // that delay the same for every block.
   localparam int unsigned ROW_PAD_MAX = 2;
   localparam int unsigned ROW_PAD_W = 2;
 
-  typedef logic [SYMS_PER_WORD-1:0][ROW_PAD_W-1:0] kpf_row_pad_t;
+  typedef struct packed {
+    logic [SYM_POS_W-1:0] split_row;  // row marker lock cut across two words
+    logic [BIT_PHASE_W-1:0] split_bit;  // first bit of that row from the later word
+    logic [SYMS_PER_WORD-1:0][ROW_PAD_W-1:0] pad;  // for a bit from the earlier word
+  } kpf_row_pad_t;
 
-  // Marker lock cuts its word from bit PHASE of one input word on, so it
-  // sends the word out with the next one. Only a symbol at position 5 with a
-  // nonzero phase ends in that next word. The deskew cuts its word from
-  // symbol SHIFT of the previous written word on, in the same way.
+  // Marker lock cuts its word from bit PHASE of one input word on and sends
+  // it with the next one, so every bit waits a cycle except the last PHASE
+  // bits of symbol 5. The deskew cuts its word from symbol SHIFT of the
+  // previous written word on, in the same way, by whole symbols. A phase of
+  // zero gives a split bit of SYM_W, which no bit reaches.
   function automatic kpf_row_pad_t row_pads(logic [BIT_PHASE_W-1:0] phase,
                                             logic [SYM_POS_W-1:0] shift);
     kpf_row_pad_t pads;
+    pads.split_row = SYM_POS_W'(SYMS_PER_WORD - 1) - shift;
+    pads.split_bit = BIT_PHASE_W'(SYM_W) - phase;
     for (int row = 0; row < SYMS_PER_WORD; row++) begin
-      logic                 deskew_wait;
-      logic                 lock_wait;
-      logic [SYM_POS_W-1:0] lock_pos;
-      deskew_wait = (shift != '0) && (row < SYMS_PER_WORD - int'(shift));
-      lock_pos = deskew_wait ? SYM_POS_W'(row + int'(shift)) :
-          SYM_POS_W'(row + int'(shift) - ((shift != '0) ? SYMS_PER_WORD : 0));
-      lock_wait = !((lock_pos == SYM_POS_W'(SYMS_PER_WORD - 1)) && (phase != '0));
-      pads[row] = ROW_PAD_W'(ROW_PAD_MAX) - ROW_PAD_W'(deskew_wait) - ROW_PAD_W'(lock_wait);
+      logic deskew_wait;
+      deskew_wait   = (shift != '0) && (row < SYMS_PER_WORD - int'(shift));
+      pads.pad[row] = ROW_PAD_W'(ROW_PAD_MAX - 1) - ROW_PAD_W'(deskew_wait);
     end
     return pads;
   endfunction

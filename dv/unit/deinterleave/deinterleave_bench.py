@@ -40,22 +40,67 @@ def block_last_lane_symbol(block):
 
 
 # ROW PADS
+SPLIT_BIT_BITS = 4
+ROW_PAD_TABLE_BITS = ROW_PAD_BITS * WORD_SYMBOLS + SPLIT_BIT_BITS + 3
+
+
+class PadTable(list):
+    """Pads of a block by the row of its last bit, one more for the bits of the
+    split row from split_bit on."""
+
+    def __init__(self, pads, split_row=0, split_bit=SYMBOL_BITS):
+        super().__init__(pads)
+        self.split_row = split_row
+        self.split_bit = split_bit
+
+    @classmethod
+    def of(cls, table):
+        if isinstance(table, PadTable):
+            return PadTable(table, table.split_row, table.split_bit)
+        return PadTable(table)
+
+    def pad(self, row, bit):
+        return self[row] + int(row == self.split_row and bit >= self.split_bit)
+
+    def pack(self):
+        value = sum(pad << (ROW_PAD_BITS * row) for row, pad in enumerate(self))
+        value |= self.split_bit << (ROW_PAD_BITS * WORD_SYMBOLS)
+        value |= self.split_row << (ROW_PAD_BITS * WORD_SYMBOLS + SPLIT_BIT_BITS)
+        return value
+
+    @classmethod
+    def unpack(cls, value):
+        pads = [value >> (ROW_PAD_BITS * row) & ((1 << ROW_PAD_BITS) - 1) for row in range(WORD_SYMBOLS)]
+        split_bit = value >> (ROW_PAD_BITS * WORD_SYMBOLS) & ((1 << SPLIT_BIT_BITS) - 1)
+        split_row = value >> (ROW_PAD_BITS * WORD_SYMBOLS + SPLIT_BIT_BITS) & 7
+        return PadTable(pads, split_row, split_bit)
+
+    def __repr__(self):
+        if self.split_bit >= SYMBOL_BITS:
+            return list.__repr__(self)
+        return f"{list.__repr__(self)} +1 in row {self.split_row} from bit {self.split_bit}"
+
+
+def bit_pad(phase, shift, row, bit):
+    """Cycles a bit waits after it leaves the lane pipeline to reach the latency of the slowest bit."""
+    # the deskew holds rows taken from the previous written word for a cycle
+    deskew_wait = int(shift != 0 and row < WORD_SYMBOLS - shift)
+    # marker lock sends a bit with the next input word, so every bit of the
+    # word it was cut from waits a cycle, and the bits cut from the next one do not
+    lock_bit = SYMBOL_BITS * ((row + shift) % WORD_SYMBOLS) + bit
+    lock_wait = int(lock_bit + phase < WORD_BITS)
+    return ROW_PAD_MAX - deskew_wait - lock_wait
+
+
 def row_pads(phase, shift):
-    """Cycles each row of a deskewed word waits to reach the latency of the slowest row."""
-    pads = []
-    for row in range(WORD_SYMBOLS):
-        # the deskew holds rows taken from the previous written word for a cycle
-        deskew_wait = int(shift != 0 and row < WORD_SYMBOLS - shift)
-        # marker lock sends a symbol a cycle after its last bit, except the last
-        # symbol of a word cut at a nonzero phase, whose last bit comes with the send
-        lock_position = (row + shift) % WORD_SYMBOLS
-        lock_wait = int(not (lock_position == WORD_SYMBOLS - 1 and phase != 0))
-        pads.append(ROW_PAD_MAX - deskew_wait - lock_wait)
-    return pads
+    """The table the design should hold for a bit phase and symbol shift, from bit_pad."""
+    pads = [min(bit_pad(phase, shift, row, bit) for bit in range(SYMBOL_BITS)) for row in range(WORD_SYMBOLS)]
+    split = [(row, bit) for row in range(WORD_SYMBOLS) for bit in range(SYMBOL_BITS)
+             if bit_pad(phase, shift, row, bit) > pads[row]]
+    if not split:
+        return PadTable(pads)
+    return PadTable(pads, split[0][0], split[0][1])
 
-
-def pack_row_pads(pads):
-    return sum(pad << (ROW_PAD_BITS * row) for row, pad in enumerate(pads))
 
 
 # PHY WORD STREAMS
@@ -149,7 +194,7 @@ class DeinterleaveBench:
         self.slice_cfg = [0] * SLOTS
         self.groups = []
         self.positions_seen = {}  # home -> set of marker positions driven
-        self.pads = [[0] * WORD_SYMBOLS for _ in range(SLOTS)]  # row pads per home slice
+        self.pads = [PadTable([0] * WORD_SYMBOLS) for _ in range(SLOTS)]  # row pads per home slice
         self.vectors = None
         self.clock_running = False
 
@@ -240,8 +285,8 @@ class DeinterleaveBench:
     def expected(self):
         """Per slot: list of ('blk', data, sof, err) and ('teardown',) in stream order.
 
-        Also keeps in `expected_rows` the row of each block's last bit in its lane word,
-        and None for a teardown.
+        Also keeps in `expected_rows` the row of each block's last bit in its lane word
+        and the bit of that symbol, and None for a teardown.
         """
         out = {slot: [] for slot in range(SLOTS)}
         rows = {slot: [] for slot in range(SLOTS)}
@@ -272,7 +317,8 @@ class DeinterleaveBench:
                             data, sof, err, _ = predictor.received(tx, instance, index)
                             out[phy.home + q].append(("blk", data, int(sof), int(err)))
                             last = frame_start + block_last_lane_symbol(block)
-                            rows[phy.home + q].append(last % WORD_SYMBOLS)
+                            bit = (BLOCK_BITS * block + BLOCK_BITS - 1) % SYMBOL_BITS
+                            rows[phy.home + q].append((last % WORD_SYMBOLS, bit))
                     if count < tx.blocks_per_frame:
                         break
                     frame += 1
@@ -301,8 +347,8 @@ class DeinterleaveBench:
         for name in ("word_valid_i", "word_present_i", "word_pos_i", "word_uncorr_i",
                      "word_data_i", "teardown_i", "pad_phase_i", "pad_shift_i"):
             getattr(dut, name).value = 0
-        dut.row_pad_i.value = sum(pack_row_pads(pads) << (ROW_PAD_BITS * WORD_SYMBOLS * slot)
-                                  for slot, pads in enumerate(self.pads))
+        dut.row_pad_i.value = sum(table.pack() << (ROW_PAD_TABLE_BITS * slot)
+                                  for slot, table in enumerate(self.pads))
         # start the clock only once reset is settled, so no edge sees a random reset
         if not self.clock_running:
             dut.clk_i.value = 0
@@ -323,7 +369,7 @@ class DeinterleaveBench:
             self.vectors = self.build_vectors()
         vectors = self.vectors
         if pads is not None:
-            self.pads = [list(table) for table in pads]
+            self.pads = [PadTable.of(table) for table in pads]
         await self.reset()
         observed = {slot: [] for slot in range(SLOTS)}
         cycles = {slot: [] for slot in range(SLOTS)}

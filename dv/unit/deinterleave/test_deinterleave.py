@@ -4,14 +4,16 @@ import cocotb
 from cocotb.triggers import Timer
 
 from deinterleave_bench import (
-    ROW_PAD_BITS,
     ROW_PAD_MAX,
     SLOTS,
     DeinterleaveBench,
+    PadTable,
     Run,
+    bit_pad,
     block_last_lane_symbol,
     row_pads,
 )
+from kpf_model.format import SYMBOL_BITS
 from kpf_model.format import WORD_SYMBOLS
 
 KIND_100G, KIND_200G, KIND_400G, KIND_800G = range(4)
@@ -223,14 +225,16 @@ async def row_pads_function(dut):
             dut.pad_shift_i.value = shift
             await Timer(1, unit="ns")
             value = dut.row_pads_o.value
-            want = row_pads(phase, shift)
             if not value.is_resolvable:
                 problems.append(f"phase {phase} shift {shift}: unknown value {value}")
                 continue
-            seen = [int(value) >> (ROW_PAD_BITS * row) & ((1 << ROW_PAD_BITS) - 1)
-                    for row in range(WORD_SYMBOLS)]
-            if seen != want:
-                problems.append(f"phase {phase} shift {shift}: expected {want}, seen {seen}")
+            seen = PadTable.unpack(int(value))
+            for row in range(WORD_SYMBOLS):
+                for bit in range(SYMBOL_BITS):
+                    want = bit_pad(phase, shift, row, bit)
+                    if seen.pad(row, bit) != want:
+                        problems.append(f"phase {phase} shift {shift} row {row} bit {bit}: "
+                                        f"expected {want}, seen {seen.pad(row, bit)} from {seen!r}")
     assert not problems, "\n".join(problems)
 
 
@@ -265,11 +269,11 @@ def pad_timing(bench, zero_cycles):
         home = bench.home_of(slot)
         events = []
         last_exit = None
-        for row, cycle in zip(bench.expected_rows[slot], zero_cycles[slot]):
-            if row is None:
+        for place, cycle in zip(bench.expected_rows[slot], zero_cycles[slot]):
+            if place is None:
                 events.append((cycle, None, cycle))
                 continue
-            pad = bench.pads[home][row]
+            pad = bench.pads[home].pad(*place)
             exit_cycle = cycle + pad
             if last_exit is not None and exit_cycle <= last_exit:
                 exit_cycle = last_exit + 1
@@ -288,11 +292,8 @@ async def zero_pad_run(bench):
     return {slot: list(cycles) for slot, cycles in bench.observed_cycles.items()}
 
 
-def timing_problems(bench, timing, label, exact):
-    """Data and order against the model, then each event's cycle against `timing`.
-
-    With `exact`, every block must leave exactly its pad later than in the zero-pad run.
-    """
+def timing_problems(bench, timing, label):
+    """Data and order against the model, then each event's cycle against `timing`."""
     problems = [f"{label}: {problem}" for problem in bench.compare()]
     if problems:
         return problems
@@ -300,8 +301,6 @@ def timing_problems(bench, timing, label, exact):
         seen_cycles = bench.observed_cycles[slot]
         teardowns = set(bench.teardown_cycles[slot])
         for index, ((zero, pad, want), seen) in enumerate(zip(timing[slot], seen_cycles)):
-            if exact and pad is not None:
-                want = zero + pad
             if seen != want:
                 kind = "teardown" if pad is None else f"block with pad {pad}"
                 problems.append(f"{label}: slot {slot} event {index} ({kind}) left at cycle "
@@ -332,7 +331,8 @@ def shift_layout(bench, layout):
 @cocotb.test()
 @cocotb.parametrize(layout=[cocotb.Param("mixed", "mixed"), cocotb.Param("800g", "800g")])
 async def pads_shift_blocks(dut, layout):
-    """Every block leaves exactly the pad of its last row later than without pads."""
+    """Every block leaves the pad of its last bit later than without pads, or the cycle
+    after the block ahead of it when both would leave in one cycle."""
     bench = DeinterleaveBench(dut, seed=209)
     shift_layout(bench, layout)
     zero_cycles = await zero_pad_run(bench)
@@ -347,7 +347,7 @@ async def pads_shift_blocks(dut, layout):
             pads[home] = tables[(run * len(slices) + index) % len(tables)]
         await bench.run(pads)
         label = f"run {run + 1} ({describe_pads(bench)})"
-        problems += timing_problems(bench, pad_timing(bench, zero_cycles), label, exact=True)
+        problems += timing_problems(bench, pad_timing(bench, zero_cycles), label)
     assert not problems, f"seed {bench.seed}:\n" + "\n".join(problems)
 
 
@@ -393,7 +393,7 @@ async def pads_never_reorder(dut):
         await bench.run(pads)
         timing = pad_timing(bench, zero_cycles)
         label = f"run {run + 1} ({describe_pads(bench)})"
-        problems += timing_problems(bench, timing, label, exact=False)
+        problems += timing_problems(bench, timing, label)
         run_pairs, run_moved = crossings(bench, timing)
         pairs += run_pairs
         for slot, count in run_moved.items():
@@ -438,7 +438,7 @@ async def pads_teardown_order(dut):
         await bench.run(pads)
         timing = pad_timing(bench, zero_cycles)
         label = f"run {run + 1} ({describe_pads(bench)})"
-        problems += timing_problems(bench, timing, label, exact=False)
+        problems += timing_problems(bench, timing, label)
         for slot, events in timing.items():
             exits = [event[2] for event in events if event[1] is not None]
             for _, pad, teardown in events:
