@@ -139,11 +139,12 @@ named here runs in ``make test``.
        lag still alarms at 513. The count then still reached 513 at this
        phase, because marker lock and the lane deskew cut their words across
        two input words, so a block left 23 to 25 cycles after its time by
-       the row of its last bit, and the two PHYs, deskewed at markers of
-       different frame phases, reached the slot FIFOs a cycle apart. Each
-       block now waits in a short line of the gearbox for the pad of its
-       row, given per PHY by the deskew, so every block leaves exactly 25
-       cycles after its time when the lanes of a PHY share one bit offset.
+       where its last bit lay in the lane word, and the two PHYs, deskewed at
+       markers of different frame phases, reached the slot FIFOs a cycle
+       apart. Each block now waits in a short line of the gearbox for the pad
+       of the row and symbol bit of its last bit, given per PHY by the deskew,
+       so every block leaves exactly 25 cycles after its time when the lanes
+       of a PHY share one bit offset.
      - instance alignment unit tests lag_at_limit_each_phase and
        lag_over_limit_each_phase, test_inst_skew.InstanceLag512Phase0,
        Phase1, Phase2 and InstanceLag513Phase2, and test_latency.

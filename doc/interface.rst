@@ -173,8 +173,11 @@ Latency and skew
 ----------------
 
 The time of a block is the cycle in which the latest lane of its PHY presents
-the lane word with the block's last bit. The bit is taken at the same position
-of every lane's stream, and the latest lane is the one that presents it last.
+the lane word with the block's last bit, or the cycle after the time of the
+block before it in its instance, whichever is later. The bit is taken at the
+same position of every lane's stream, and the latest lane is the one that
+presents it last. The second rule applies when the last bits of two blocks lie
+on different lanes of one lane word, because a port presents one block a cycle.
 
 Latency is counted from the time of a block to the cycle in which the block is
 presented, minus DEC_LATENCY. With every lane valid in every cycle it is at
