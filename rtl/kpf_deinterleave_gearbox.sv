@@ -238,10 +238,10 @@ module kpf_deinterleave_gearbox
 
   // PAD LINE
   // A block waits its pad in a short line, so every block leaves the same
-  // number of cycles after the lane word with its last bit. The pads of one
-  // PHY never make a block catch up with the one ahead of it, but the line
-  // keeps the order for any pads: a block whose slot is not above the last
-  // held block takes the slot above it.
+  // number of cycles after the lane word with its last bit. Two blocks whose
+  // last bits came in one lane word, on different lanes, would then leave
+  // together, so a block whose slot is not above the last held block takes
+  // the slot above it. That also keeps the order for any pads.
   localparam int unsigned LINE_SLOTS = ROW_PAD_MAX + 1;
 
   kpf_blk_t [LINE_SLOTS-1:0] line_q;
