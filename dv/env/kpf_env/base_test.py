@@ -1,4 +1,6 @@
+import hashlib
 import math
+import os
 import random
 import time
 
@@ -22,6 +24,21 @@ from .scenario import (
 
 APB_POLL_SLACK = 4
 POLL_CYCLES = 16
+DEFAULT_SEED = 1                 # SEED of make test when none is given
+
+
+# SEEDS
+def run_seed():
+    """SEED of the run, which reaches cocotb as its random seed. A run without one counts as the default."""
+    return int(os.environ.get("COCOTB_RANDOM_SEED", DEFAULT_SEED))
+
+
+def mixed_seed(own, run):
+    """The seed a test draws from: its own under the default SEED, and a hash of both under any other."""
+    if run == DEFAULT_SEED:
+        return own
+    digest = hashlib.sha256(f"{own}:{run}".encode()).digest()
+    return int.from_bytes(digest[:3], "little")
 
 
 class KpfBaseTest(pyuvm.uvm_test):
@@ -30,9 +47,15 @@ class KpfBaseTest(pyuvm.uvm_test):
     The default body brings up the single group `group`. Other tests make
     their groups with new_group() or a Scenario of their own and use the
     steps below.
+
+    Every draw of a test comes from self.seed. Under the default SEED that
+    is the class's own seed, and under another SEED a seed mixed from both,
+    unless the class sets fixed_draws because its scenario was placed or
+    read from simulation for exactly its own draws.
     """
 
     seed = 1
+    fixed_draws = False
     group = GroupSetup()
     frames_compared = 20
     frames_bringup = 18
@@ -51,6 +74,10 @@ class KpfBaseTest(pyuvm.uvm_test):
     def build_phase(self):
         self.env = KpfEnv("env", self)
         self.checks = ErrorLog(keep=40)
+        self.own_seed = self.seed
+        self.run_seed = run_seed()
+        if not self.fixed_draws:
+            self.seed = mixed_seed(self.own_seed, self.run_seed)
         self.rng = random.Random(self.seed)
         self.scenario = None
         self.runs = []
@@ -61,12 +88,23 @@ class KpfBaseTest(pyuvm.uvm_test):
 
     async def run_phase(self):
         self.raise_objection()
+        self.log_seed()
         started = time.time()
         try:
             await self.body()
         finally:
             self.logger.info(f"{type(self).__name__}: {time.time() - started:.1f} s of wall time")
             self.drop_objection()
+
+    def log_seed(self):
+        name = type(self).__name__
+        if self.fixed_draws:
+            how = f"its own, fixed for every SEED (this run has SEED {self.run_seed})"
+        elif self.run_seed == DEFAULT_SEED:
+            how = f"its own under the default SEED {self.run_seed}"
+        else:
+            how = f"its own seed {self.own_seed} mixed with SEED {self.run_seed}"
+        self.logger.info(f"{name} draws from seed {self.seed}, {how}")
 
     def check(self, condition, message):
         if not condition:
