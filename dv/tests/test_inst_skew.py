@@ -234,6 +234,7 @@ class FramePhase:
     """
 
     setup = GroupSetup(index=0, kind=0, nphy=2, base=0, m=4, gid=0x2B)
+    fixed_draws = True
     late_phy = 1
     phase = 0
     enable_frames = 0
