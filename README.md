@@ -60,6 +60,18 @@ the full design. `make pnr` is the release check of layout, equivalence and
 gate-level runs (doc/layout.rst and doc/gate_level.rst), and it runs outside
 CI. tools/README.rst gives the tool that runs each step and their versions.
 
+CI runs the default SEED of 1, under which every top-level test draws its
+groups, offsets, skews, errors and decoder behaviour from the seed its class
+names. `make test SEED=N` draws each of them from a seed mixed from its own
+and N instead, and every test logs the seed it draws from. One module is
+rerun with its results target, for example
+`make SEED=3 build/test/top/test_inst_skew/results.xml`, and
+`COCOTB_TEST_FILTER` picks one test of it. The frame phase tests of
+test_inst_skew (InstanceLag512Phase0, InstanceLag512Phase1,
+InstanceLag512Phase2 and InstanceLag513Phase2) keep their own draws under
+every SEED, because their target frames were read from simulation with
+exactly those draws. The unit testbenches also keep their own seeds.
+
 ## Measured results
 
 | Figure | Requirement | Measured | Target that measured it |
@@ -145,8 +157,8 @@ value the release will carry.
   some outputs unknown, because the specification gives no outputs for a
   domain that was never reset, so `make gate` tries each reset alone only
   after both have been through a reset (doc/gate_level.rst).
-- SEED does not change the stimulus of a top-level test, because every test
-  class fixes its own seed.
+- SEED does not change the stimulus of the four frame phase tests of
+  test_inst_skew, which keep their fixed draws, nor of the unit testbenches.
 - The target frames of the InstanceLag512Phase tests and of the unit tests
   lag_at_limit_each_phase and lag_over_limit_each_phase were read from
   simulation, because the model does not predict when a group aligns. The
