@@ -66,43 +66,41 @@ names. `make test SEED=N` draws each of them from a seed mixed from its own
 and N instead, and every test logs the seed it draws from. One module is
 rerun with its results target, for example
 `make SEED=3 build/test/top/test_inst_skew/results.xml`, and
-`COCOTB_TEST_FILTER` picks one test of it. The frame phase tests of
-test_inst_skew (InstanceLag512Phase0, InstanceLag512Phase1,
-InstanceLag512Phase2 and InstanceLag513Phase2) keep their own draws under
-every SEED, because their target frames were read from simulation with
-exactly those draws. The unit testbenches also keep their own seeds.
+`COCOTB_TEST_FILTER` picks one test of it. The 34 frame phase tests of
+test_inst_skew (InstanceLag512Phase0 to Phase2, InstanceLag513Phase2 and the
+InstanceLag512 and InstanceLag513 tests at each offset and phase) keep their
+own draws under every SEED, because their target frames were read from
+simulation with exactly those draws. The unit testbenches also keep their own seeds.
 
 ## Measured results
 
 | Figure | Requirement | Measured | Target that measured it |
 |---|---|---|---|
-| Latency, lane input to block output, excluding the decoder port | at most 64 cycles | 23 to 25 cycles | `make test` (test_bringup_100g, test_lane_side) |
+| Latency, lane input to block output, excluding the decoder port | at most 64 cycles | 25 cycles for every compared block in every test, the fixed value of the interface specification | `make test` (test_latency, test_bringup_100g, test_lane_side, test_full_load) |
 | Lock time after the last lane turns valid, m = 4 | four marker periods (693 cycles) | 647 to 656 cycles | `make test` (test_bringup_100g, test_lane_side) |
 | Blocks lost or duplicated at full load, every PHY kind | none | none | `make test` (test_full_load) |
-| Cells, registers, macros (full size, slow corner) | | 466,173 cells, 97,385 registers, 193 fakeregfile_128x64 | `make synth` |
-| Setup slack at 450 MHz (2222 ps), layout estimate | at least 0 | +20.6 ps (pwdata_i to pslverr_o) | `make synth` |
-| Setup slack at 450 MHz, ideal clock, every unit | at least 0 | +95.7 ps worst (kpf_csr), kpf_inst_align +165.6 ps | `make synth` |
+| Cells, registers, macros (full size, slow corner) | | 484,028 cells, 102,425 registers, 193 fakeregfile_128x64 | `make synth` |
+| Setup slack at 450 MHz (2222 ps), layout estimate | at least 0 | +13.7 ps (kpf_lane_deskew, armed_q to a lane FIFO's RAM count), +20.7 ps paddr_i to pslverr_o | `make synth` |
+| Setup slack at 450 MHz, ideal clock, every unit | at least 0 | +5.2 ps worst (kpf_lane_deskew), kpf_csr +27.3 ps, kpf_inst_align +142.0 ps | `make synth` |
 | Line and branch coverage | 90% each | 99.8% lines (1737/1740), 97.8% branches (3378/3453), 175 of 175 cover-point bins | `make coverage coverage-check` |
-| Proofs at small sizes | deskew release, lane map permutation, instance FIFO order | all proven, depths in formal/, and the deskew alignment alarm proven unreachable from legal lane inputs | `make formal` |
+| Proofs at small sizes | deskew release, lane map permutation, instance FIFO order | all proven, depths in formal/, the deskew alignment alarm proven unreachable from legal lane inputs, and the gearbox pad line proven to keep every block, its order and its pad | `make formal` |
 | Mutants | every one killed or proven equivalent, at most two waived | 30 rows (M06 left with its line, M31 drawn in its place): 29 killed, 5 of them by another existing test named in the table, M19 proven equivalent, none waived | `make mutants` |
 | Gate-level runs of the synthesized netlist | one top-level test passes, every control output known after reset | both passed on the current netlist: bring-up at m = 4 with 3,293 blocks compared, none lost, duplicated or corrupt, and the reset check with no unknown output (doc/gate_level.rst) | `make gate` (part of `make pnr`) |
 
 Layout at 450 MHz, every unit at the WC and BC corners. Slack is in ps, and
 cells and area leave out fill, decap and tap cells. doc/layout.rst says why
 each unit runs at its size. Every unit has every net routed. The rows come
-from `make pnr PNR_GATE=0` on the RTL of this commit. kpf_inst_align was
-laid out again alone after its slot FIFO change, and the RTL of the other
-units has not changed since their run.
+from one `make pnr` run on the RTL of this commit.
 
 | Unit | Size | Cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Target |
 |---|---|---|---|---|---|---|---|---|---|---|
 | kpf_am_lock | full | 5,905 | 782.0 | 695.6 | 37.7 | 1126.2 | 5.8 | 0 | equivalent | `make pnr` |
-| kpf_lane_deskew | LANES=8, FIFO_DEPTH=128, LAG_MAX=128 | 20,690 | 5018.6 | 694.0 | 44.1 | 1273.0 | 7.9 | 0 | equivalent | `make pnr` |
+| kpf_lane_deskew | LANES=8, FIFO_DEPTH=128, LAG_MAX=128 | 21,710 | 5180.8 | 789.0 | 40.6 | 1230.4 | 8.0 | 0 | equivalent | `make pnr` |
 | kpf_lane_xbar | LANES=16 | 33,423 | 5089.0 | 1098.3 | 33.9 | 1293.7 | 6.2 | 0 | equivalent | `make pnr` |
 | kpf_dec_port | full | 50,114 | 5505.5 | 799.0 | 42.0 | 1178.5 | 8.4 | 0 | equivalent | `make pnr` |
-| kpf_deinterleave | full | 10,521 | 1550.1 | 1019.9 | 43.0 | 1277.6 | 7.9 | 0 | equivalent | `make pnr` |
+| kpf_deinterleave | full | 13,191 | 1904.4 | 741.0 | 47.7 | 1170.9 | 9.8 | 0 | equivalent | `make pnr` |
 | kpf_oh_extract | full | 4,746 | 715.5 | 546.8 | 31.6 | 1154.2 | 5.5 | 0 | equivalent | `make pnr` |
-| kpf_inst_align | SLICES=2, FIFO_DEPTH=128, LAG_MAX=128 | 23,795 | 5537.0 | 186.8 | 21.2 | 916.1 | 11.2 | 0 | equivalent | `make pnr` |
+| kpf_inst_align | SLICES=2, FIFO_DEPTH=128, LAG_MAX=128 | 22,863 | 5469.9 | 125.9 | 40.5 | 874.9 | 8.9 | 0 | equivalent | `make pnr` |
 | kpf_csr | full | 28,672 | 3863.2 | 35.3 | 56.3 | 457.3 | 17.9 | 0 | equivalent | `make pnr` |
 | kpf_cfg_sync | full | 2,898 | 341.0 | 1253.4 | 20.0 | 1383.0 | 11.0 | 0 | equivalent | `make pnr` |
 | kpf_reset_sync | full | 11 | 1.4 | 1309.7 | 16.2 | 1412.9 | 11.3 | 0 | equivalent | `make pnr` |
@@ -118,20 +116,17 @@ value the release will carry.
 
 ## Known issues
 
-- test_inst_skew.InstanceLag512Phase2 fails and is listed in
-  dv/known_failures.txt. A bonded 2 x 100G group at m = 4 with the second PHY
-  555 cycles late has an instance lag of 512 by the interface specification
-  at a target frame that is 2 mod 3. The counted lag of kpf_inst_align
-  reaches 513 there before the late slot starts, so the skew alarm silences
-  the group at a lag that must pass. The other two frame phases pass, and so
-  does lag 513 at this phase. The slot FIFOs got a third skid entry for the
-  same case (an overflow at 513 entries, shown by a review), which the unit
-  tests lag_at_limit_each_phase and lag_over_limit_each_phase cover. Why the
-  count and the specification's lag differ by one block at this phase has
-  not been found. We suspect, without proof, the symbol re-phase of the lane
-  deskew, whose latency can depend on where in a lane word a PHY's anchor
-  marker falls, so that two PHYs anchored at different frame phases reach the
-  instance FIFOs one cycle apart.
+- The row pads reach the deinterleave beside the data, not with it. A PHY's
+  pads change only when its lanes start again after a teardown, at least one
+  marker period later, while the teardown reaches the deinterleave within
+  DEC_LATENCY plus a few cycles, so the pads are steady while the slot is in
+  frame. This is argued and checked by an assertion in simulation
+  (a_pads_held_in_frame), not proven.
+- The fixed latency of 25 cycles holds by the interface specification when the
+  lanes of a PHY share one bit offset. With different bit offsets the pads come
+  from the last lane to start, and the specification allows one cycle either
+  way. Every test measured 25 cycles for every block, also with drawn offsets,
+  but no proof covers it.
 - The proof that the lane deskew alignment alarm never fires runs at 8 lanes
   with 4-deep FIFOs. It assumes that a locked lane tags its markers at the
   positions its period counter predicts and that every lane of a home slice
@@ -145,10 +140,13 @@ value the release will carry.
   buffers on its registered inputs, because the minimum input delay of the
   SDC is taken from the clock edge at the port. A chip-level budget for the
   decoder interface is needed.
-- The thinnest timing margins are the combinational path from pwdata_i to
-  pslverr_o (+20.6 ps on the layout estimate of `make synth`, +35.3 ps at WC
-  in the kpf_csr layout) and hold at the BC corner (+5.5 ps worst, in
-  kpf_oh_extract).
+- The thinnest timing margins are in the full-size synthesis of `make synth`:
+  +5.2 ps with an ideal clock and +13.7 ps on the layout estimate, from the
+  arm state of kpf_lane_deskew to the RAM counts of all 32 lane FIFOs, and
+  +20.7 ps from paddr_i to pslverr_o. Synthesis trades spare time for area,
+  so these margins move from run to run. In the unit layouts the worst setup
+  slack is +35.3 ps at WC (kpf_csr), and the worst hold slack +5.5 ps at BC
+  (kpf_oh_extract).
 - The equivalence check of `make pnr` leaves registers free rather than
   paired one to one.
 - The gate-level runs use the synthesized netlist at zero delay, not a routed
@@ -157,10 +155,14 @@ value the release will carry.
   some outputs unknown, because the specification gives no outputs for a
   domain that was never reset, so `make gate` tries each reset alone only
   after both have been through a reset (doc/gate_level.rst).
-- SEED does not change the stimulus of the four frame phase tests of
+- SEED does not change the stimulus of the 34 frame phase tests of
   test_inst_skew, which keep their fixed draws, nor of the unit testbenches.
-- The target frames of the InstanceLag512Phase tests and of the unit tests
-  lag_at_limit_each_phase and lag_over_limit_each_phase were read from
-  simulation, because the model does not predict when a group aligns. The
-  tests check them and fail if alignment moves to another frame.
+- The target frames of the instance lag tests at every frame phase, the enable
+  delays that put them there, the anchor symbols of three latency tests, and
+  the target frames of the unit tests lag_at_limit_each_phase and
+  lag_over_limit_each_phase were read from simulation, because the model does
+  not predict when a group aligns. The tests check them and fail if alignment
+  moves to another frame.
 - The instance skew tests and some corner tests measure no latency.
+- test_inst_skew runs 38 tests and takes 7 to 12 minutes, the longest module
+  of `make test`.
