@@ -130,13 +130,19 @@ cycles after the enable on both.
      - passed, 3,829 cycles, no unknown sample, 29 min of simulation,
        30 min with the build
 
-On the netlist of the current RTL (466,173 cells, 193 macros), ``make gate``
-was run with three simulator threads a check. The reset check passed, with
-3,829 cycles, no unknown output sample and RUN 2,322 cycles after the
-enable, in 35 min of simulation. The bring-up passed on that netlist with
-3,293 blocks compared, none lost, duplicated or corrupt, starting at cycle
-2,699 with MFAS 77 as on the RTL, in 62 min of simulation. The summary of
-``make gate`` read both results (2 passed, 0 failed).
+The RTL then changed twice more: the slot FIFOs of the instance alignment,
+and the row pads of the lane deskew with the pad line of the gearbox. On the
+netlist of the current RTL (484,028 cells, 102,425 registers, 193 macros),
+``make pnr`` ran ``make gate`` with two simulator threads a check, beside the
+unit layouts. The reset check passed, with 3,829 cycles, no unknown output
+sample and RUN 2,322 cycles after the enable, in 38 min of simulation. The
+bring-up passed with 3,292 blocks compared, none lost, duplicated or corrupt,
+every one at the fixed latency of 25 cycles, starting at cycle 2,700 with
+MFAS 77, in 66 min of simulation. The summary read both results (2 passed,
+0 failed). BringupM4 in ``make test`` on the same RTL also starts at cycle
+2,700 and compares 3,292 blocks. The earlier netlists started a cycle sooner
+with one block more, because a block then left 23 to 25 cycles after its
+time.
 
 A netlist run held about 6.4 GB of memory and simulated about 2 cycles a
 second. ``GATE_NETLIST`` can name another netlist with the same ports, such

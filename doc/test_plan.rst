@@ -333,8 +333,7 @@ Results
 We ran ``make coverage`` with seed 1, which runs every module of
 ``dv/tests`` and ``dv/unit`` under Verilator, and the top-level modules once
 more with ``kpf_env.cover_hook`` for the cover points. Every test passed on
-both runs except test_inst_skew.InstanceLag512Phase2, a listed known
-failure. The five ``test_cov_*`` modules were written to close the holes
+both runs. The five ``test_cov_*`` modules were written to close the holes
 that the first run left, and they also pass on the simulator. The figures
 below are after the exclusions.
 
@@ -377,19 +376,19 @@ below are after the exclusions.
      - 57/57
      - 100.0
    * - ``kpf_deinterleave.sv``
-     - 87/87
+     - 90/90
      - 100.0
-     - 1467/1536
-     - 95.5
+     - 1511/1584
+     - 95.4
    * - ``kpf_deinterleave_gearbox.sv``
-     - 75/75
+     - 125/125
      - 100.0
-     - 178/178
+     - 308/308
      - 100.0
    * - ``kpf_inst_align.sv``
-     - 110/110
+     - 94/94
      - 100.0
-     - 286/286
+     - 246/246
      - 100.0
    * - ``kpf_inst_align_fifo.sv``
      - 61/61
@@ -402,9 +401,9 @@ below are after the exclusions.
      - 154/154
      - 100.0
    * - ``kpf_lane_deskew.sv``
-     - 188/188
+     - 205/205
      - 100.0
-     - 97/97
+     - 107/107
      - 100.0
    * - ``kpf_lane_deskew_fifo.sv``
      - 99/99
@@ -426,11 +425,16 @@ below are after the exclusions.
      - 100.0
      - 14/14
      - 100.0
+   * - ``kpf_onehot_select.sv``
+     - 4/4
+     - 100.0
+     - 20/20
+     - 100.0
    * - ``kpf_pkg.sv``
-     - 8/10
-     - 80.0
-     - 0/0
-     - -
+     - 17/19
+     - 89.5
+     - 2/2
+     - 100.0
    * - ``kpf_ram_1r1w.sv``
      - 6/6
      - 100.0
@@ -442,9 +446,9 @@ below are after the exclusions.
      - 0/0
      - -
    * - Total
-     - 1737/1740
+     - 1804/1807
      - 99.8
-     - 3378/3453
+     - 3544/3623
      - 97.8
 
 All 175 bins of the cover points were hit. One more bin, the alignment alarm
@@ -453,7 +457,7 @@ because the proof above shows it cannot be hit.
 
 The lines that stay unhit are ``kpf_am_lock.sv`` line 518, lock taken
 with no output marker in the same cycle, which no test aims at, and
-``kpf_pkg.sv`` lines 82 and 83, the function ``kind_q``, which never runs in
+``kpf_pkg.sv`` lines 83 and 84, the function ``kind_q``, which never runs in
 simulation. Branches that stay unhit are listed in the annotated sources
 that ``make coverage`` writes to ``build/coverage/annotated``.
 

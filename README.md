@@ -30,6 +30,9 @@ of 257-bit blocks with their overhead checked. The line format is our own
   timed by a free-running frame timer.
 - Instance deskew of 512 blocks between bonded PHYs, member ordering by member
   ID, and group ID checks in every state.
+- A fixed latency of 25 cycles from a block's last bit at the lane input to
+  the block port, so the instance lag counted at the slot FIFOs is the lag
+  between the PHYs at the lane input.
 - Registers, saturating clear-on-read counters, W1C interrupts, a 256-cycle
   drain after a disable, and two reset domains with blocking flags.
 
@@ -82,15 +85,17 @@ simulation with exactly those draws. The unit testbenches also keep their own se
 | Cells, registers, macros (full size, slow corner) | | 484,028 cells, 102,425 registers, 193 fakeregfile_128x64 | `make synth` |
 | Setup slack at 450 MHz (2222 ps), layout estimate | at least 0 | +13.7 ps (kpf_lane_deskew, armed_q to a lane FIFO's RAM count), +20.7 ps paddr_i to pslverr_o | `make synth` |
 | Setup slack at 450 MHz, ideal clock, every unit | at least 0 | +5.2 ps worst (kpf_lane_deskew), kpf_csr +27.3 ps, kpf_inst_align +142.0 ps | `make synth` |
-| Line and branch coverage | 90% each | 99.8% lines (1737/1740), 97.8% branches (3378/3453), 175 of 175 cover-point bins | `make coverage coverage-check` |
+| Line and branch coverage | 90% each | 99.8% lines (1804/1807), 97.8% branches (3544/3623), 175 of 175 cover-point bins | `make coverage coverage-check` |
 | Proofs at small sizes | deskew release, lane map permutation, instance FIFO order | all proven, depths in formal/, the deskew alignment alarm proven unreachable from legal lane inputs, and the gearbox pad line proven to keep every block, its order and its pad | `make formal` |
 | Mutants | every one killed or proven equivalent, at most two waived | 30 rows (M06 left with its line, M31 drawn in its place): 29 killed, 5 of them by another existing test named in the table, M19 proven equivalent, none waived | `make mutants` |
-| Gate-level runs of the synthesized netlist | one top-level test passes, every control output known after reset | both passed on the current netlist: bring-up at m = 4 with 3,293 blocks compared, none lost, duplicated or corrupt, and the reset check with no unknown output (doc/gate_level.rst) | `make gate` (part of `make pnr`) |
+| Gate-level runs of the synthesized netlist | one top-level test passes, every control output known after reset | both passed on the netlist of this RTL: bring-up at m = 4 with 3,292 blocks compared, none lost, duplicated or corrupt, each at 25 cycles, and the reset check with no unknown output (doc/gate_level.rst) | `make gate` (part of `make pnr`) |
+| Top-level modules at another SEED | | SEED 2: 120 tests passed, none failed, every compared block at 25 cycles | `make test SEED=2` (top-level modules) |
 
 Layout at 450 MHz, every unit at the WC and BC corners. Slack is in ps, and
 cells and area leave out fill, decap and tap cells. doc/layout.rst says why
 each unit runs at its size. Every unit has every net routed. The rows come
-from one `make pnr` run on the RTL of this commit.
+from one `make pnr` run on the RTL of this commit, taken before one comment
+of kpf_deinterleave_gearbox was reworded (no logic changed since).
 
 | Unit | Size | Cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Target |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -107,12 +112,25 @@ from one `make pnr` run on the RTL of this commit.
 
 ## Release
 
-Release 1.0 is not declared. `.ci/run` passes, every unit passes its layout
-and equivalence checks in `make pnr`, and the reset check from unknown state
-and the bring-up pass on the current netlist (`make gate`). The release is
-held back by the first known issue below, a skew alarm at an instance lag
-that must pass. The VERSION register already reads 0x0001_0000 (1.0), the
-value the release will carry.
+This is release 1.0 of kpf_rx_framer. Every feature of the requirements is in
+the RTL, no test is listed as a known failure, and the VERSION register reads
+0x0001_0000, as KPF_VERSION_VALUE in sw/kpf_rx_framer_regs.h does.
+
+We ran these on the RTL of this release:
+
+- `.ci/run` on a clean clone with an empty HOME: lint with the format check,
+  `make test` (230 passed, none failed, none listed as known), elaboration,
+  the 12 proofs of `make formal`, `make coverage coverage-check` and
+  `make mutants`.
+- `make pnr`: every unit laid out at 450 MHz at WC and BC with every net
+  routed, no router DRC and no negative setup or hold slack, every routed
+  netlist proved equal to its RTL, and both gate-level checks passed on the
+  synthesized full-size netlist.
+- The top-level modules at SEED 2 (120 passed).
+
+We did not lay out the full design in one piece, simulate a routed netlist or
+a netlist with timing, pair registers one to one in the equivalence checks,
+or run more than one seed in CI. The known issues below list what remains.
 
 ## Known issues
 
@@ -150,7 +168,7 @@ value the release will carry.
 - The equivalence check of `make pnr` leaves registers free rather than
   paired one to one.
 - The gate-level runs use the synthesized netlist at zero delay, not a routed
-  netlist, and take about an hour (the bring-up took 62 minutes of
+  netlist, and take about an hour (the bring-up took 66 minutes of
   simulation). Each reset alone from unknown state leaves
   some outputs unknown, because the specification gives no outputs for a
   domain that was never reset, so `make gate` tries each reset alone only
