@@ -1,9 +1,9 @@
 Line format
 ===========
 
-This is the framing format that ``kpf_rx_framer`` receives. It is our own
-format in the style of a flexible OTN interface. It claims conformance to no
-ITU-T recommendation.
+This is the framing format that ``kpf_tx_framer`` sends and
+``kpf_rx_framer`` receives. It is our own format in the style of a flexible
+OTN interface. It claims conformance to no ITU-T recommendation.
 
 Bits, symbols and lanes
 -----------------------
@@ -166,6 +166,15 @@ MFAS rises by one every frame and wraps from 255 to 0, so a multiframe is 256
 frames. All members of a group send the same MFAS in the same frame. The
 skew between members is therefore found by comparing MFAS values, which is
 unambiguous while it stays below 128 frames.
+
+Start values and replacement
+----------------------------
+
+The receiver accepts any start value of COUNT and MFAS. Our transmitter
+starts both at zero, on every lane and member of a group, each time the group
+starts. When the client has no payload block ready where one is due, the
+transmitter sends the replacement block in its place, a payload block with all
+257 bits set to one. The framing does not move for it.
 
 Worked examples
 ---------------
