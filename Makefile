@@ -4,7 +4,9 @@ include pnr/units.mk
 BUILD := build
 TOP := kpf_rx_framer
 RTL_LIST := rtl/$(TOP).f
-SHIPPED_LISTS := $(RTL_LIST)
+TX_TOP := kpf_tx_framer
+TX_LIST := rtl/$(TX_TOP).f
+SHIPPED_LISTS := $(RTL_LIST) $(TX_LIST)
 RTL_DIR := rtl
 INCLUDE_DIRS := $(RTL_DIR)
 RESETS := rst_ni preset_ni
@@ -14,16 +16,23 @@ SYNTH_UNITS := csr=u_csr.* cfg_sync=u_cfg_sync.* reset_sync=u_rst_*.* am_lock=g_
 	lane_deskew=u_lane_deskew.* lane_xbar=u_lane_xbar.* dec_port=u_dec_port.* \
 	deinterleave=g_slot*.u_deinterleave.* oh_extract=g_slot*.u_oh_extract.* inst_align=u_inst_align.*
 VERILATOR_WAIVERS := lint/verilator.vlt
+VERILATOR_WAIVERS_$(TX_TOP) := $(VERILATOR_WAIVERS) lint/verilator_tx.vlt
 SLANG_WAIVERS := lint/slang.waivers
 KNOWN_FAILURES := dv/known_failures.txt
 MODEL_TESTS := dv/tests/unit_model
 DV_PATH := dv/model dv/env
 
 # TESTS
-# Top-level modules run on the shipped file list. A unit testbench is a
-# folder dv/unit/NAME with one file list named after its top module and its
-# own test_*.py modules.
-TOP_MODULES := $(sort $(basename $(notdir $(wildcard dv/tests/test_*.py))))
+# Top-level modules run on the shipped file list, those named test_tx_* on the
+# transmitter's. A unit testbench is a folder dv/unit/NAME with one file list
+# named after its top module and its own test_*.py modules. The loopback
+# testbench in dv/loopback holds both blocks.
+TOP_MODULES := $(filter-out test_tx_%,$(sort $(basename $(notdir $(wildcard dv/tests/test_*.py)))))
+TX_MODULES := $(sort $(basename $(notdir $(wildcard dv/tests/test_tx_*.py))))
+LOOPBACK_LIST := dv/loopback/kpf_loopback_tb.f
+LOOPBACK_MODULES := $(sort $(basename $(notdir $(wildcard dv/loopback/test_*.py))))
+tx_runs = $(addprefix tx/,$(TX_MODULES)) $(addprefix loopback/,$(LOOPBACK_MODULES))
+tx_random_start = $(if $(wildcard dv/tests/test_tx_resets.py),$(BUILD)/test/tx_random_start/test_tx_resets/results.xml)
 UNITS := $(sort $(patsubst dv/unit/%/,%,$(dir $(wildcard dv/unit/*/*.f))))
 unit_list = $(firstword $(wildcard dv/unit/$(1)/*.f))
 unit_top = $(basename $(notdir $(call unit_list,$(1))))
@@ -42,7 +51,7 @@ endef
 RTL_SOURCES := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f)
 VERILATOR_BUILD := $(BUILD)/test-verilator$(if $(LINE_COVERAGE),-coverage)
 
-.PHONY: all lint format-check elab test test-model test-verilator coverage coverage-check formal synth pnr gate gate-rtl \
+.PHONY: all lint format-check elab test test-tx test-model test-verilator coverage coverage-check formal synth pnr gate gate-rtl \
 	mutants clean FORCE
 .DELETE_ON_ERROR:
 
@@ -50,16 +59,16 @@ all: lint test elab
 
 # LINT
 define lint_one
-$(call verilator_lint,$(1),$(basename $(notdir $(1))),$(INCLUDE_DIRS),$(VERILATOR_WAIVERS))
+$(call verilator_lint,$(1),$(basename $(notdir $(1))),$(INCLUDE_DIRS),$(or $(VERILATOR_WAIVERS_$(basename $(notdir $(1)))),$(VERILATOR_WAIVERS)))
 $(call slang_lint,$(1),$(basename $(notdir $(1))),$(INCLUDE_DIRS),$(SLANG_WAIVERS),$(BUILD)/lint/$(basename $(notdir $(1))))
 
 endef
 
 # Every SystemVerilog file must match the formatter's output
-FORMAT_SOURCES := $(sort $(wildcard rtl/*.sv rtl/*.svh formal/*.sv dv/unit/*/*.sv dv/gate/*.sv))
+FORMAT_SOURCES := $(sort $(wildcard rtl/*.sv rtl/*.svh formal/*.sv dv/unit/*/*.sv dv/gate/*.sv dv/loopback/*.sv))
 
 lint: format-check
-	$(call check_waivers,$(VERILATOR_WAIVERS) $(SLANG_WAIVERS))
+	$(call check_waivers,$(VERILATOR_WAIVERS) lint/verilator_tx.vlt $(SLANG_WAIVERS))
 	$(foreach list,$(SHIPPED_LISTS),$(call lint_one,$(list)))
 
 format-check:
@@ -74,11 +83,16 @@ format-check:
 # ELABORATION
 elab:
 	$(call elab_check,$(RTL_LIST),$(TOP),$(BUILD)/elab,$(SYNTH_DEFINES))
+	$(call elab_check,$(TX_LIST),$(TX_TOP),$(BUILD)/elab-tx,)
 
 # SIMULATION
-test: $(BUILD)/model/results.xml $(foreach run,$(module_runs),$(BUILD)/test/$(run)/results.xml) \
-	$(BUILD)/test/random_start/test_resets/results.xml
+test: $(BUILD)/model/results.xml $(foreach run,$(module_runs) $(tx_runs),$(BUILD)/test/$(run)/results.xml) \
+	$(BUILD)/test/random_start/test_resets/results.xml $(tx_random_start)
 	@$(PYTHON) tools/test_summary.py --known $(KNOWN_FAILURES) --save $(BUILD)/test/summary.txt $^
+
+# The transmitter's modules alone
+test-tx: $(foreach run,$(tx_runs),$(BUILD)/test/$(run)/results.xml) $(tx_random_start)
+	@$(PYTHON) tools/test_summary.py --known $(KNOWN_FAILURES) --save $(BUILD)/test/summary-tx.txt $^
 
 test-model: $(BUILD)/model/results.xml
 	@$(PYTHON) tools/test_summary.py --known $(KNOWN_FAILURES) $^
@@ -94,6 +108,14 @@ $(BUILD)/test/unit/%/results.xml: FORCE
 	@$(call write_sim_list,$(call unit_list,$(*D)),$(@D))
 	@$(call run_cocotb,$(call sim_list,$(call unit_list,$(*D)),$(@D)),$(call unit_top,$(*D)),$(*F),$(@D),dv/unit/$(*D) $(DV_PATH),$(*D)/,$(INCLUDE_DIRS) dv/unit/$(*D))
 
+$(BUILD)/test/tx/%/results.xml: FORCE
+	@$(call write_sim_list,$(TX_LIST),$(@D))
+	@$(call run_cocotb,$(call sim_list,$(TX_LIST),$(@D)),$(TX_TOP),$*,$(@D),dv/tests $(DV_PATH),tx/,$(INCLUDE_DIRS))
+
+$(BUILD)/test/loopback/%/results.xml: FORCE
+	@$(call write_sim_list,$(LOOPBACK_LIST),$(@D))
+	@$(call run_cocotb,$(call sim_list,$(LOOPBACK_LIST),$(@D)),kpf_loopback_tb,$*,$(@D),dv/loopback $(DV_PATH),loopback/,$(INCLUDE_DIRS) dv/loopback)
+
 # Every unit starts from random two-state values. The reset synchronizers
 # stay four-state, because one that starts random can release its internal
 # reset before it has sampled the reset input, and the assertions would then
@@ -105,6 +127,14 @@ $(BUILD)/test/random_start/%/results.xml: export COCOTB_TEST_FILTER = RandomInit
 $(BUILD)/test/random_start/%/results.xml: SIM_ARGS += $(call random_start_args,$(RANDOM_START_UNITS))
 $(BUILD)/test/random_start/%/results.xml: FORCE
 	@$(call run_cocotb,$(RTL_LIST),$(TOP),$*,$(@D),dv/tests $(DV_PATH),random_start/,$(INCLUDE_DIRS))
+
+TX_RANDOM_START_UNITS := kpf_tx_csr kpf_tx_cfg_sync kpf_tx_timer kpf_tx_blk_source kpf_tx_gearbox \
+	kpf_tx_lane_mux kpf_tx_marker
+
+$(BUILD)/test/tx_random_start/%/results.xml: export COCOTB_TEST_FILTER = RandomInitialState
+$(BUILD)/test/tx_random_start/%/results.xml: SIM_ARGS += $(call random_start_args,$(TX_RANDOM_START_UNITS))
+$(BUILD)/test/tx_random_start/%/results.xml: FORCE
+	@$(call run_cocotb,$(TX_LIST),$(TX_TOP),$*,$(@D),dv/tests $(DV_PATH),tx_random_start/,$(INCLUDE_DIRS))
 
 # Verilator runs the same modules for coverage
 test-verilator: $(foreach run,$(module_runs),$(VERILATOR_BUILD)/$(run)/results.xml)

@@ -8,7 +8,6 @@ package kpf_tx_pkg;
   localparam int unsigned TX_START_DELAY = 32;  // cycles from the data path enable
   localparam int unsigned TX_SLIP_LIMIT = 256;  // advances between a PHY and the first PHY
   localparam int unsigned TX_SKID_DEPTH = 2;
-  localparam int unsigned TX_TAKE_STAGE = 2;  // advance at which word w takes its block
   localparam int unsigned TX_WORD_STAGES = 6;  // advance at which word w enters the skid
   localparam logic [MFAS_W-1:0] TX_MFAS_START = '0;
   localparam logic [COUNT_W-1:0] TX_COUNT_START = '0;

@@ -1,0 +1,54 @@
+// Data path copy of the transmitter configuration, frozen while the register reset is pending.
+module kpf_tx_cfg_sync
+  import kpf_pkg::*;
+  import kpf_tx_pkg::*;
+(
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              block_i,
+    input  kpf_grp_cfg_t     [NUM_GROUPS-1:0] grp_cfg_i,
+    input  kpf_slice_cfg_t   [NUM_SLICES-1:0] slice_cfg_i,
+    input  kpf_tx_slot_cfg_t [NUM_SLICES-1:0] slot_cfg_i,
+    output kpf_grp_cfg_t     [NUM_GROUPS-1:0] grp_cfg_o,
+    output kpf_slice_cfg_t   [NUM_SLICES-1:0] slice_cfg_o,
+    output kpf_tx_slot_cfg_t [NUM_SLICES-1:0] slot_cfg_o
+);
+
+  `include "kpf_assert.svh"
+
+  kpf_grp_cfg_t     [NUM_GROUPS-1:0] grp_cfg_q;
+  kpf_slice_cfg_t   [NUM_SLICES-1:0] slice_cfg_q;
+  kpf_tx_slot_cfg_t [NUM_SLICES-1:0] slot_cfg_q;
+
+  // CAPTURE
+  // The register side changes in mid-cycle when its reset asserts, so the
+  // copy holds its value while block_i is set and takes the cleared
+  // configuration only after the register reset has released.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grp_cfg_q   <= '0;
+      slice_cfg_q <= '0;
+      slot_cfg_q  <= '0;
+    end else if (!block_i) begin
+      grp_cfg_q   <= grp_cfg_i;
+      slice_cfg_q <= slice_cfg_i;
+      slot_cfg_q  <= slot_cfg_i;
+    end
+  end
+
+  assign grp_cfg_o   = grp_cfg_q;
+  assign slice_cfg_o = slice_cfg_q;
+  assign slot_cfg_o  = slot_cfg_q;
+
+  // CHECKS
+  // The slots read the GID through the group copy, which must hold while a
+  // slice stays enabled.
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_check
+    logic [GID_W-1:0] gid;
+    assign gid = grp_cfg_q[slice_cfg_q[slice].group].gid;
+
+    `KPF_ASSERT(a_gid_stable,
+                (slice_cfg_q[slice].en && $past(slice_cfg_q[slice].en)) |-> $stable(gid))
+  end
+
+endmodule
