@@ -107,8 +107,9 @@ MID of its SLOT_MID register when OVERRIDE is set there. Physical lane
 ``4 * BASE + n`` sends logical lane ``n`` of the group, and its markers carry
 lane number ``n``. There is no lane map.
 
-Lanes and slots of slices that no running group owns send zeros, keep
-``blk_ready_o`` low, and ignore ``blk_valid_i`` and ``lane_ready_i``.
+Lanes of slices that no running group owns send zeros and ignore
+``lane_ready_i``. Slots of slices that no enabled group owns keep
+``blk_ready_o`` low and ignore ``blk_valid_i``.
 
 Enable and start
 ----------------
@@ -120,14 +121,16 @@ access phase), the data path enable of the group changes at edge
 reset, ``Edp`` is the third edge at which ``rst_ni`` is sampled high.
 
 The group starts at the first edge ``S`` with ``S >= Edp + 32`` at which
-``lane_ready_i`` of lane 0 of every PHY of the group is sampled high. From
-``S`` on the group is running. All its PHYs start at ``S``. Underruns count
-from the first payload block of the first frame.
+``lane_ready_i`` of lane 0 of every PHY of the group is sampled high. All its
+PHYs start at ``S``. Underruns count from the first payload block of the first
+frame.
 
 When a write clears EN at edge ``E``, the data path enable falls at edge
 ``Edq = E + 2``. The group runs normally through edge ``Edq``. At edge
 ``Edq + 1`` every FIFO, gearbox, skid and counter of its slices is cleared,
-and its lanes send zeros from cycle ``Edq + 2`` on.
+and its lanes send zeros from cycle ``Edq + 2`` on. The group is running in
+cycles ``S + 1`` to ``Edq + 1``, which is when GRP_STATUS and SLOT_STATUS show
+it running and when ready mismatches are counted.
 
 Lane streams
 ------------
