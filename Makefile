@@ -173,6 +173,16 @@ synth:
 	$(call synthesize,$(RTL_LIST),$(TOP),$(SDC),$(BUILD)/synth,$(INCLUDE_DIRS),$(RESETS),$(SYNTH_DEFINES),$(SYNTH_UNITS))
 	$(PYTHON) syn/report.py $(BUILD)/synth/summary.json
 
+TX_SDC := syn/$(TX_TOP).sdc
+TX_SYNTH_UNITS := csr=u_csr.* cfg_sync=u_cfg_sync.* reset_sync=u_rst_*.* timer=g_slice*.u_timer.* \
+	blk_source=g_slice*.u_blk_source.* gearbox=g_slice*.u_gearbox.* lane_mux=u_lane_mux.* \
+	marker=g_lane*.u_marker.*
+
+.PHONY: synth-tx
+synth-tx:
+	$(call synthesize,$(TX_LIST),$(TX_TOP),$(TX_SDC),$(BUILD)/synth-tx,$(INCLUDE_DIRS),$(RESETS),,$(TX_SYNTH_UNITS))
+	$(PYTHON) syn/report.py $(BUILD)/synth-tx/summary.json
+
 # LAYOUT
 # Every unit of PNR_UNITS is synthesized alone with its inner stages, laid
 # out, and its routed netlist is proved equal to its RTL. make -k goes on with
