@@ -246,20 +246,23 @@ the other domain ignores everything from the domain in reset.
      - Effect
      - First transfer after release
    * - ``rst_ni``
-     - Clears the data path. ``blk_ready_o`` is low and every lane sends
-       zeros. Registers and counters keep their values and take no events,
-       and the status registers read zero. Every enabled group starts again
-       after release as if just enabled, with ``Edp`` at the third edge at
-       which ``rst_ni`` is sampled high.
+     - The data path runs through edge ``L + 1``, where ``L`` is the first
+       edge at which ``rst_ni`` is sampled low, and is cleared just after
+       it, so ``blk_ready_o`` is low and every lane sends zeros from cycle
+       ``L + 2``. Blocks in the FIFOs are lost. Registers and counters keep
+       their values, count data path events up to edge ``L - 1`` and take
+       none after, and the status registers read zero. Every enabled group
+       starts again after release as if just enabled, with ``Edp`` at the
+       third edge at which ``rst_ni`` is sampled high.
      - A block accepted at edge ``Edp + 2`` or later. Lane words as the
        start rule gives them.
    * - ``preset_ni``
-     - Clears the registers, counters and interrupt state, so
-       ``blk_ready_o`` falls at once. The data path keeps its configuration
-       while the block flag is set, and its slots send replacement blocks when
-       their FIFOs run dry. The data path enable of every group then falls at
-       the fourth edge at which ``preset_ni`` is sampled high, and the groups
-       stop as after a disable and drain.
+     - With ``L`` the first edge at which ``preset_ni`` is sampled low, the
+       data path enable of every group falls at edge ``Edq = L + 1``, so
+       every group stops as after a disable, and no event of the stop is
+       counted. The registers, counters and interrupt state are cleared just
+       after edge ``L + 1``, so ``blk_ready_o`` and ``irq_o`` are low from
+       cycle ``L + 2``. After release every group is disabled and drains.
      - An APB transfer whose setup phase is sampled at the third edge after
        ``preset_ni`` is sampled high, or later, completes normally. One
        started earlier waits with ``pready_o`` low and then completes.

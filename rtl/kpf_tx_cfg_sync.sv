@@ -1,4 +1,4 @@
-// Data path copy of the transmitter configuration, frozen while the register reset is pending.
+// Data path copy of the transmitter configuration.
 module kpf_tx_cfg_sync
   import kpf_pkg::*;
   import kpf_tx_pkg::*;
@@ -22,14 +22,22 @@ module kpf_tx_cfg_sync
 
   // CAPTURE
   // The register side changes in mid-cycle when its reset asserts, so the
-  // copy holds its value while block_i is set and takes the cleared
-  // configuration only after the register reset has released.
+  // copy ignores it while block_i is set. The enables fall at once instead
+  // of being held, because the slots would otherwise run dry and send
+  // replacement blocks that the register side counts once it leaves reset.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       grp_cfg_q   <= '0;
       slice_cfg_q <= '0;
       slot_cfg_q  <= '0;
-    end else if (!block_i) begin
+    end else if (block_i) begin
+      for (int group = 0; group < NUM_GROUPS; group++) begin
+        grp_cfg_q[group].en <= 1'b0;
+      end
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        slice_cfg_q[slice].en <= 1'b0;
+      end
+    end else begin
       grp_cfg_q   <= grp_cfg_i;
       slice_cfg_q <= slice_cfg_i;
       slot_cfg_q  <= slot_cfg_i;
