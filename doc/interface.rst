@@ -217,6 +217,9 @@ is the candidate, and its marker must pass its check. The lane then expects a
 marker every ``P`` symbols. It locks at the second further marker that has an
 exact SYNC, passes its check, carries the same LANE, and a COUNT one above the
 previous one. Any other marker in that phase sends it back to the hunt.
+A lane hunts in the words presented from at most 8 cycles after the edge that
+completes the write enabling its group. A marker whose SYNC ends before that
+edge is never a candidate.
 
 While locked, the received 120 bits are compared with the expected marker,
 built from SYNC, the locked LANE, the expected COUNT (one above the last) and
@@ -239,7 +242,10 @@ of the group.
 
 A PHY arms when its group's map is committed and all its lanes are locked. The
 target count is two above the newest count seen on any of its lanes at that
-time. Each lane starts writing at its marker with the target count, and is
+time. The map is committed and the PHYs armed within 8 cycles of the cycle in
+which the last lane to lock presents the last word of its locking marker. A
+marker presented 2 or more cycles before that cycle counts as seen, and one
+presented more than 10 cycles after it does not. Each lane starts writing at its marker with the target count, and is
 re-phased by whole symbols so that this marker sits at symbol 0 of its first
 written word. When every lane of the PHY has started, the PHY leaves one word
 per lane in each cycle in which all its lanes hold one. At every later marker
@@ -314,7 +320,11 @@ Each group runs the states WAIT, ARM, FILL and RUN.
   and below ``I``, and every GID equals the group's GID. When all are IF and
   IM but the IDs fail, the member error is raised.
 - ARM takes a target MFAS five above the latest MFAS of the group's first
-  slot, and goes to FILL.
+  slot, and goes to FILL. With ``T`` the time of the OH block that ended
+  WAIT, every OH block of the first slot with a time of ``T - 2`` or earlier
+  counts toward the latest MFAS, and none with a time after ``T + 8``. After
+  an instance skew alarm, ``T`` lies between the time of the leading member's
+  513th block and 16 cycles after the last member's target OH block.
 - In FILL, each slot starts writing its blocks at its OH block whose MFAS equals
   the target. When every slot has started and holds a block, the group goes to
   RUN.

@@ -1,9 +1,8 @@
-import math
 import random
 
 import pyuvm
 
-from kpf_env.base_test import KpfBaseTest
+from kpf_env.base_test import ENABLE_WINDOW, KpfBaseTest
 from kpf_env.regs import GroupStatus
 from kpf_env.scenario import (
     GroupSetup,
@@ -11,12 +10,20 @@ from kpf_env.scenario import (
     frames_for,
     place_instance_lag,
     place_phy_skew,
+    timing_plans,
 )
 from kpf_model import format as fmt
+from kpf_model.align import enable_search, predict_alignment
 from kpf_model.timing import target_frame
 
 LAG_FRAMES = range(2, 30)
 LAG_LIMIT = 512
+
+# TARGET SEARCH
+TARGETS = range(10, 40)
+SEARCH_FRAMES = 30  # frames generated while the target is searched
+ENABLE_LATEST = 1100  # cycles from the lanes to the enable
+OUTPUT_SLACK = 400  # cycles from a block's time to its output, with margin
 
 
 class SkewTest(KpfBaseTest):
@@ -47,6 +54,9 @@ class SkewTest(KpfBaseTest):
         return []
 
     async def note_target(self, part):
+        pass
+
+    def check_first_output(self, part, watch):
         pass
 
     async def check_no_skew_alarm(self, part):
@@ -171,6 +181,8 @@ class InstanceLag513(SkewTest):
         self.check((rerun or status.state != "RUN") and not status.member_error and not status.map_error,
                    f"skewed group status {status}")
 
+        self.check_first_output(skewed, skewed_watch)
+
         # THE OTHER GROUP RUNS ON
         self.check_single_run(other_watch)
         await self.check_running(other)
@@ -225,36 +237,57 @@ class FramePhase:
     other frames. With earliest it gets the smallest, so that one cycle less
     gives a lag one smaller and the lag can be one less at the other frames.
 
-    The target frame depends on when the slots align, which the model does
-    not predict, so expected_target is the frame seen with this placement and
-    the test fails when the group picks another. The lanes run enable_frames
-    frame periods before the enable to move it. An enable up to two periods
-    late leaves the target at frame 15, and every further period moves it by
-    one frame.
+    The model predicts the target frame from the lane timing and the cycle of
+    the enable. place() takes the first frame on the phase that the model
+    predicts alone for some enable time, and the lanes then run that many
+    cycles before the enable, or the enable comes first when that will do.
     """
 
     setup = GroupSetup(index=0, kind=0, nphy=2, base=0, m=4, gid=0x2B)
-    fixed_draws = True
     late_phy = 1
     phase = 0
-    enable_frames = 0
-    expected_target = 15
     lead_offset = 0
     late_offset = 0
     earliest = False
-
-    @property
-    def enable_after(self):
-        return math.ceil(self.enable_frames * fmt.period_bits(self.setup.m) / fmt.WORD_BITS)
+    enable_after = None
+    expected_target = None
+    alignment = None
 
     def place(self, part):
-        part.extend_to(self.expected_target + 10)
-        delay, _ = place_instance_lag(part, self.lag, self.late_phy, frames=[self.expected_target],
-                                      lead_offset=self.lead_offset, late_offset=self.late_offset,
-                                      earliest=self.earliest)
+        for target in TARGETS:
+            if target % 3 != self.phase:
+                continue
+            part.extend_to(target + SEARCH_FRAMES)
+            delay, _ = place_instance_lag(part, self.lag, self.late_phy, frames=[target],
+                                          lead_offset=self.lead_offset, late_offset=self.late_offset,
+                                          earliest=self.earliest)
+
+            def unique(alignment, target=target):
+                return alignment.targets == {target} and (self.lag > LAG_LIMIT or alignment.outputs == {target})
+
+            enables = [None] + list(range(ENABLE_LATEST))
+            enable, alignment = enable_search(timing_plans(part.plans), part.tx, unique, enables, ENABLE_WINDOW)
+            if alignment is not None:
+                break
+        else:
+            raise ValueError(f"no enable time gives a single target frame on phase {self.phase}")
+        self.expected_target = target
+        self.enable_after = enable
+        when = "before the lanes start" if enable is None else f"{enable} cycles after the lanes start"
         self.logger.info(f"PHY {self.late_phy} is {delay} cycles late at bit offset {self.late_offset}, the "
-                         f"other PHY at bit offset {self.lead_offset}, enable {self.enable_after} cycles after "
-                         f"the lanes start")
+                         f"other PHY at bit offset {self.lead_offset}, enable {when}")
+
+    def predict(self, part):
+        self.alignment = predict_alignment(timing_plans(part.plans), part.tx, self.enable_span())
+        self.logger.info(f"model: {self.alignment.describe()}")
+        self.check(self.alignment.targets == {self.expected_target},
+                   f"model targets {sorted(self.alignment.targets)} after the last frames were added, "
+                   f"{self.expected_target} when placed")
+
+    def make_scenario(self):
+        scenario = super().make_scenario()
+        self.predict(scenario.groups[0])
+        return scenario
 
     def frame_start_bits(self, frame):
         """Bit of a lane word at which the frame starts, on the leading and on the late PHY."""
@@ -270,6 +303,7 @@ class FramePhase:
     async def note_target(self, part):
         """Find the target frame from the first slot's MFAS around the end of WAIT."""
         env = self.env
+        self.check_enable_span(part)
         port = part.ports[0]
         limit = int(60 * part.period_cycles)
         start = env.cycle()
@@ -295,6 +329,19 @@ class FramePhase:
                          f"of the late PHY, instance lag {part.instance_lag(target)} blocks")
         self.check(target % 3 == self.phase, f"target frame {target} is not on phase {self.phase}")
         self.check(target in frames, f"target frame {' or '.join(map(str, frames))}, {target} expected")
+
+    def check_first_output(self, part, watch):
+        """The first run starts at a frame the model allows, or no run when the model predicts none yet."""
+        outputs = self.alignment.outputs
+        if watch.runs:
+            first = watch.runs[0].start_frame
+            self.check(first in outputs, f"output starts at frame {first}, model allows "
+                                         f"{sorted(outputs, key=lambda f: -1 if f is None else f)}")
+            return
+        due = [f for f in outputs if f is not None
+               and self.env.lanes.start_cycle + part.block_cycle(0, f * part.blocks_per_frame) + OUTPUT_SLACK
+               < self.env.cycle()]
+        self.check(None in outputs or not due, f"no output, the model predicts output from frame {min(due or [0])}")
 
 
 class InstanceLagAtPhase(FramePhase, InstanceLagPasses):
@@ -323,8 +370,7 @@ class InstanceLagAtPhase(FramePhase, InstanceLagPasses):
 
         if not await self.wait_frames(watch, self.compare_frames):
             return
-        self.check(watch.runs[0].start_frame == self.expected_target,
-                   f"output starts at frame {watch.runs[0].start_frame}, target frame {self.expected_target} expected")
+        self.check_first_output(part, watch)
         self.check(self.instance_lag == self.lag, f"instance lag {self.instance_lag}, {self.lag} intended")
         self.check_single_run(watch)
         await self.check_running(part)
@@ -339,8 +385,6 @@ class InstanceLag512Phase0(InstanceLagAtPhase):
 
     seed = 6505
     phase = 0
-    enable_frames = 0
-    expected_target = 15
 
 
 @pyuvm.test()
@@ -349,8 +393,6 @@ class InstanceLag512Phase1(InstanceLagAtPhase):
 
     seed = 6506
     phase = 1
-    enable_frames = 3
-    expected_target = 16
 
 
 @pyuvm.test()
@@ -359,8 +401,6 @@ class InstanceLag512Phase2(InstanceLagAtPhase):
 
     seed = 6507
     phase = 2
-    enable_frames = 4
-    expected_target = 17
 
 
 @pyuvm.test()
@@ -370,18 +410,12 @@ class InstanceLag513Phase2(FramePhase, InstanceLag513):
     seed = 6508
     lag = 513
     phase = 2
-    enable_frames = 4
-    expected_target = 17
 
 
 # LAG LIMIT AT EVERY OFFSET AND PHASE
 # Bit offset of the late PHY, then of the leading PHY
 OFFSETS = ((0, 33), (10, 47), (25, 4), (40, 18), (59, 29))
-
-# Frame periods from the lanes to the enable, and the target frame they gave
-# in simulation. An enable at once gave frame 16 at some of these offsets, so
-# phase 0 waits five periods for frame 18.
-PHASE_ENABLES = {0: (5, 18), 1: (3, 16), 2: (4, 17)}
+PHASES = (0, 1, 2)
 
 
 class InstanceLagOverAtPhase(FramePhase, InstanceLag513):
@@ -392,8 +426,7 @@ class InstanceLagOverAtPhase(FramePhase, InstanceLag513):
 
 
 def phase_test(base, lag, late_offset, lead_offset, phase, seed):
-    enable_frames, target = PHASE_ENABLES[phase]
-    start = (target * fmt.period_bits(base.setup.m) - late_offset) % fmt.WORD_BITS
+    start = (phase * fmt.period_bits(base.setup.m) - late_offset) % fmt.WORD_BITS
     outcome = "passes" if lag == 512 else "raises the alarm and silences the group at that target"
     attributes = {
         "__doc__": f"Lag {lag} with the late PHY at bit offset {late_offset} and its target frame starting at bit "
@@ -401,8 +434,6 @@ def phase_test(base, lag, late_offset, lead_offset, phase, seed):
         "seed": seed,
         "lag": lag,
         "phase": phase,
-        "enable_frames": enable_frames,
-        "expected_target": target,
         "late_offset": late_offset,
         "lead_offset": lead_offset,
     }
@@ -410,7 +441,7 @@ def phase_test(base, lag, late_offset, lead_offset, phase, seed):
 
 
 for index, (late_offset, lead_offset) in enumerate(OFFSETS):
-    for phase in PHASE_ENABLES:
+    for phase in PHASES:
         seed = 6510 + 6 * index + 2 * phase
         phase_test(InstanceLagAtPhase, 512, late_offset, lead_offset, phase, seed)
         phase_test(InstanceLagOverAtPhase, 513, late_offset, lead_offset, phase, seed + 1)

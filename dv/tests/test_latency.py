@@ -3,9 +3,12 @@ import random
 
 import pyuvm
 
-from kpf_env.base_test import KpfBaseTest
-from kpf_env.scenario import GroupSetup, aligned_group, delay_phy, exact_lane_lag, frames_for
+from kpf_env.base_test import ENABLE_WINDOW, KpfBaseTest
+from kpf_env.scenario import GroupSetup, aligned_group, delay_phy, exact_lane_lag, frames_for, timing_plans
 from kpf_model import format as fmt
+from kpf_model.align import enable_search, predict_alignment
+
+ENABLE_SEARCH = 400  # cycles searched for an enable time
 
 
 class FixedLatency(KpfBaseTest):
@@ -13,26 +16,20 @@ class FixedLatency(KpfBaseTest):
 
     The scoreboard takes the time of a block from the latest lane of the
     latest member. The marker at which each PHY was deskewed is the first
-    marker tag on its home lane at the decoder port. A test that sets
-    anchor_symbol checks the symbol of the input lane word at which that
-    marker starts, because its enable time places the marker there only as
-    long as lock and arming keep their timing.
+    marker tag on its home lane at the decoder port, and it must be one the
+    model predicts from the lane timing and the enable. A test that sets
+    enable_periods enables the group at the first cycle from that many marker
+    periods on at which the model predicts one anchor marker for every PHY.
     """
 
     setup = GroupSetup(index=0, kind=0, nphy=1, base=0, m=4, gid=0x19)
     offsets = (0,)                   # bit offset of the lanes of each PHY
     phy_delays = (0,)                # cycles each PHY starts behind the line
     lane_lag = 0
-    enable_periods = None            # marker periods the lanes run before the enable
-    anchor_symbol = None
+    enable_periods = None            # marker periods the lanes run at least before the enable
     compare_frames = 3
     fixed_latency = True
-
-    @property
-    def enable_after(self):
-        if self.enable_periods is None:
-            return None
-        return math.ceil(self.enable_periods * fmt.period_bits(self.setup.m) / fmt.WORD_BITS)
+    alignment = None
 
     def make_scenario(self):
         rng = random.Random(self.seed)
@@ -46,7 +43,27 @@ class FixedLatency(KpfBaseTest):
                 delay_phy(part, phy, delay, offset)
         part.refresh()
         self.check(part.lane_lags == [self.lane_lag] * part.cfg.nphy, f"lane lag {part.lane_lags}")
+        plans = timing_plans(part.plans)
+        if self.enable_periods is not None:
+            earliest = math.ceil(self.enable_periods * part.period_cycles)
+            part.extend_to(frames_for([part], self.compare_frames, extra_cycles=earliest + ENABLE_SEARCH))
+
+            def single(alignment):
+                return all(len(frames) == 1 for frames in alignment.anchors.values())
+
+            enables = range(earliest, earliest + ENABLE_SEARCH)
+            self.enable_after, _ = enable_search(plans, part.tx, single, enables, ENABLE_WINDOW)
+            if self.enable_after is None:
+                raise ValueError(f"no enable within {ENABLE_SEARCH} cycles of {earliest} gives one anchor marker")
         part.extend_to(frames_for([part], self.compare_frames, extra_cycles=self.enable_after or 0))
+        self.alignment = predict_alignment(plans, part.tx, self.enable_span())
+        when = "before the lanes start" if self.enable_after is None else f"{self.enable_after} cycles after them"
+        self.logger.info(f"enable {when}, model anchors {self.alignment.anchors}")
+        if self.enable_periods is not None:
+            early = predict_alignment(plans, part.tx).anchors
+            moved = {phy: [frame + self.enable_periods for frame in frames] for phy, frames in early.items()}
+            self.check(self.alignment.anchors == moved,
+                       f"model anchors {self.alignment.anchors} with the late enable, {early} without it")
         return self.scenario_of([part])
 
     async def body(self):
@@ -55,6 +72,7 @@ class FixedLatency(KpfBaseTest):
 
     def note_anchors(self):
         part = self.scenario.groups[0]
+        self.check_enable_span(part)
         for phy in range(part.cfg.nphy):
             home = 4 * part.cfg.home_slice(phy)
             frames = [frame for _, lane, _, _, frame in self.scenario.decoder.markers if lane == home]
@@ -63,13 +81,16 @@ class FixedLatency(KpfBaseTest):
                 continue
             anchor = frames[1] - 1
             offset = self.offsets[phy]
-            start = (anchor * fmt.period_bits(part.cfg.m) - offset) % fmt.WORD_BITS
-            symbol = start // fmt.SYMBOL_BITS
-            self.logger.info(f"PHY {phy} deskewed at the marker of frame {anchor}, which starts at bit {start} "
-                             f"(symbol {symbol}) of a lane word at bit offset {offset}")
-            if self.anchor_symbol is not None:
-                self.check(symbol == self.anchor_symbol,
-                           f"PHY {phy}: anchor marker starts at symbol {symbol}, {self.anchor_symbol} intended")
+            expected = self.alignment.anchors[phy]
+            symbols = [self.anchor_symbol(frame, offset) for frame in expected]
+            self.logger.info(f"PHY {phy} deskewed at the marker of frame {anchor}, which starts at symbol "
+                             f"{self.anchor_symbol(anchor, offset)} of a lane word at bit offset {offset}, "
+                             f"model frames {expected} at symbols {symbols}")
+            self.check(anchor in expected, f"PHY {phy}: anchor marker of frame {anchor}, model predicts {expected}")
+
+    def anchor_symbol(self, frame, offset):
+        start = (frame * fmt.period_bits(self.setup.m) - offset) % fmt.WORD_BITS
+        return start // fmt.SYMBOL_BITS
 
 
 # ONE BIT OFFSET, NO SKEW
@@ -103,7 +124,6 @@ class LatencyOffset10(FixedLatency):
 
     seed = 7104
     offsets = (10,)
-    anchor_symbol = 3
 
 
 @pyuvm.test()
@@ -185,7 +205,6 @@ class LatencyEnableAfter1Period(FixedLatency):
     seed = 7123
     offsets = (10,)
     enable_periods = 1
-    anchor_symbol = 5
 
 
 @pyuvm.test()
@@ -195,7 +214,6 @@ class LatencyEnableAfter2Periods(FixedLatency):
     seed = 7124
     offsets = (10,)
     enable_periods = 2
-    anchor_symbol = 1
 
 
 # WIDER AND BONDED GROUPS

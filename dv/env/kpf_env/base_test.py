@@ -25,6 +25,7 @@ from .scenario import (
 APB_POLL_SLACK = 4
 POLL_CYCLES = 16
 DEFAULT_SEED = 1                 # SEED of make test when none is given
+ENABLE_WINDOW = (-2, 16)         # line cycles from enable_after to the end of the enabling write
 
 
 # SEEDS
@@ -49,13 +50,10 @@ class KpfBaseTest(pyuvm.uvm_test):
     steps below.
 
     Every draw of a test comes from self.seed. Under the default SEED that
-    is the class's own seed, and under another SEED a seed mixed from both,
-    unless the class sets fixed_draws because its scenario was placed or
-    read from simulation for exactly its own draws.
+    is the class's own seed, and under another SEED a seed mixed from both.
     """
 
     seed = 1
-    fixed_draws = False
     group = GroupSetup()
     frames_compared = 20
     frames_bringup = 18
@@ -76,8 +74,7 @@ class KpfBaseTest(pyuvm.uvm_test):
         self.checks = ErrorLog(keep=40)
         self.own_seed = self.seed
         self.run_seed = run_seed()
-        if not self.fixed_draws:
-            self.seed = mixed_seed(self.own_seed, self.run_seed)
+        self.seed = mixed_seed(self.own_seed, self.run_seed)
         self.rng = random.Random(self.seed)
         self.scenario = None
         self.runs = []
@@ -98,9 +95,7 @@ class KpfBaseTest(pyuvm.uvm_test):
 
     def log_seed(self):
         name = type(self).__name__
-        if self.fixed_draws:
-            how = f"its own, fixed for every SEED (this run has SEED {self.run_seed})"
-        elif self.run_seed == DEFAULT_SEED:
+        if self.run_seed == DEFAULT_SEED:
             how = f"its own under the default SEED {self.run_seed}"
         else:
             how = f"its own seed {self.own_seed} mixed with SEED {self.run_seed}"
@@ -576,6 +571,21 @@ class KpfBaseTest(pyuvm.uvm_test):
             await self.wait_cycles(enable_after)
             for group in scenario.groups:
                 await self.enable(group)
+
+    def enable_span(self):
+        """Line cycles in which the enabling write of start() can complete, None for before the lanes."""
+        if self.enable_after is None:
+            return None
+        return tuple(self.enable_after + cycles for cycles in ENABLE_WINDOW)
+
+    def check_enable_span(self, group):
+        span = self.enable_span()
+        if span is None:
+            return
+        line_cycle = group.enabled_cycle - self.env.lanes.start_cycle
+        self.logger.info(f"{group.name} enabled in line cycle {line_cycle}, {self.enable_after} cycles asked")
+        self.check(span[0] <= line_cycle <= span[1],
+                   f"{group.name} enabled in line cycle {line_cycle}, the model assumed {span[0]} to {span[1]}")
 
     async def compare_groups(self):
         """Compare compare_frames of each group of make_scenario() in one run, then disable them."""

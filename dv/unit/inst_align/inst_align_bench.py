@@ -4,6 +4,7 @@ from dataclasses import dataclass, field
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
+from kpf_model.align import group_alignment
 from kpf_model.format import BLOCK_BITS, MARKER_SYMBOLS, SYMBOL_BITS, WORD_SYMBOLS, period_symbols
 from kpf_model.format import field as bit_field
 from kpf_model.predict import SlotModel
@@ -114,6 +115,29 @@ class Group:
     def override(self, slot, frames, **fields):
         for frame in frames:
             self.tx.overrides[(self.member(slot), frame)] = dict(fields)
+
+    # MODEL PREDICTION
+    @property
+    def instances(self):
+        return range(self.cfg.instances)
+
+    @property
+    def blocks_per_frame(self):
+        return self.tx.blocks_per_frame
+
+    def block_time(self, instance, index):
+        """Input cycle of a block in the first segment of its PHY."""
+        frame, position = divmod(index, self.tx.blocks_per_frame)
+        segment = self.phys[instance // self.cfg.k].segments[0]
+        return segment.delay + block_cycle(self.tx, frame, position)
+
+    def oh_time(self, instance, frame):
+        return self.block_time(instance, frame * self.tx.blocks_per_frame)
+
+    def alignment(self):
+        """Target and first output frames the model predicts from the first segment of every PHY."""
+        first_frames = {i: self.phys[i // self.cfg.k].segments[0].first_frame for i in self.instances}
+        return group_alignment(self, first_frames)
 
 
 class InstAlignBench:

@@ -183,20 +183,32 @@ async def lag_over_limit(dut):
 # frame. Each group targets a frame of another phase, with the leading slot's
 # FIFO filled to the limit when RUN starts.
 PHASE_LEAD_DELAY = 10
-PHASE_TARGET = 11  # target frame of a group whose streams start at frame 0
+PHASES = (2, 0, 1)  # target frame mod 3 of groups 0 to 2
 
 
 def phase_groups(bench, lag, frames=26):
-    """Three 2 x 100G groups with an instance lag of `lag` at target frames 0, 1 and 2 mod 3."""
+    """Three 2 x 100G groups with an instance lag of `lag` at target frames 0, 1 and 2 mod 3.
+
+    Each group takes the first frame on its phase that the model predicts as
+    its only target once the late PHY is delayed for the lag there.
+    """
     groups = []
-    for index in range(3):
+    for index, phase in enumerate(PHASES):
         group = bench.group(index, KIND_100G, 2, 2 * index, 4, 0x31 + index,
                             member_of={(0, 0): 1, (1, 0): 0}, frames=frames)
-        target = PHASE_TARGET + index
-        late = PHASE_LEAD_DELAY + delay_for_lag(group.tx, lag, target)
         group.phys[0].segments = [Segment(index, PHASE_LEAD_DELAY)]
-        group.phys[1].segments = [Segment(index, late)]
-        groups.append((group, target))
+        for target in range(index, frames):
+            if target % 3 != phase:
+                continue
+            late = PHASE_LEAD_DELAY + delay_for_lag(group.tx, lag, target)
+            group.phys[1].segments = [Segment(index, late)]
+            alignment = group.alignment()
+            if alignment.targets == {target}:
+                break
+        else:
+            raise ValueError(f"group {index}: no target frame on phase {phase} is predicted alone")
+        bench.dut._log.info("group %d: model %s", index, alignment.describe())
+        groups.append((group, alignment))
     return groups
 
 
@@ -208,18 +220,29 @@ def first_target(bench, group):
     return [d for d in bench.delivered[group.base] if d.sof and d.cycle <= arms[0]][-1].frame + 5
 
 
+def check_outputs(bench, group, alignment, runs, problems):
+    bench.dut._log.info("group %d: left WAIT at cycles %s, model ends WAIT in cycle %d", group.index,
+                        bench.arm_cycles(group)[:4], alignment.attempts[0][0].reference[0])
+    outputs = alignment.outputs
+    if runs and runs[0]["frame"] not in outputs:
+        problems.append(f"group {group.index}: output starts at frame {runs[0]['frame']}, model "
+                        f"allows {sorted(outputs, key=lambda f: -1 if f is None else f)}")
+    if not runs and None not in outputs:
+        problems.append(f"group {group.index}: no output, model predicts output from frame "
+                        f"{min(outputs)}")
+
+
 @cocotb.test()
 async def lag_at_limit_each_phase(dut):
     bench = InstAlignBench(dut, seed=309)
-    # group 0 targets frame 11, where the leading FIFO needs 514 entries in RUN
+    # group 0 takes the phase at which the leading FIFO needs 514 entries in RUN
     groups = phase_groups(bench, 512)
     await bench.run()
     problems = []
-    for group, target in groups:
+    for group, alignment in groups:
+        target = alignment.target
         runs = clean(bench, group, problems)
-        if runs and runs[0]["frame"] != target:
-            problems.append(f"group {group.index}: target frame {runs[0]['frame']}, "
-                            f"bench built for frame {target}")
+        check_outputs(bench, group, alignment, runs, problems)
         seen = bench.instance_lag(group, target)
         if seen != 512:
             problems.append(f"group {group.index}: bench built a lag of {seen} at frame "
@@ -233,11 +256,12 @@ async def lag_over_limit_each_phase(dut):
     groups = phase_groups(bench, 513)
     await bench.run()
     problems = []
-    for group, target in groups:
+    for group, alignment in groups:
+        target = alignment.target
         seen = bench.instance_lag(group, target)
         if first_target(bench, group) != target or seen != 513:
             problems.append(f"group {group.index}: first target frame "
-                            f"{first_target(bench, group)} with a lag of {seen}, bench built "
+                            f"{first_target(bench, group)} with a lag of {seen}, model predicts "
                             f"frame {target} with a lag of 513")
             continue
         window = bench.lag_window(group, target, 513)
@@ -247,7 +271,9 @@ async def lag_over_limit_each_phase(dut):
                             f"cycle {window[0]} and the last target OH block at cycle "
                             f"{window[1]}, alarms at {alarms[:4]}")
         # a later target of another phase can give a lag of 512, which must pass
-        for run in bench.episodes(group, problems):
+        runs = bench.episodes(group, problems)
+        check_outputs(bench, group, alignment, runs, problems)
+        for run in runs:
             lag = bench.instance_lag(group, run["frame"])
             if run["frame"] == target or lag is None or lag > 512:
                 problems.append(f"group {group.index}: output at cycle {run['cycle']} from "

@@ -69,11 +69,8 @@ names. `make test SEED=N` draws each of them from a seed mixed from its own
 and N instead, and every test logs the seed it draws from. One module is
 rerun with its results target, for example
 `make SEED=3 build/test/top/test_inst_skew/results.xml`, and
-`COCOTB_TEST_FILTER` picks one test of it. The 34 frame phase tests of
-test_inst_skew (InstanceLag512Phase0 to Phase2, InstanceLag513Phase2 and the
-InstanceLag512 and InstanceLag513 tests at each offset and phase) keep their
-own draws under every SEED, because their target frames were read from
-simulation with exactly those draws. The unit testbenches also keep their own seeds.
+`COCOTB_TEST_FILTER` picks one test of it. The unit testbenches keep their
+own seeds.
 
 ## Measured results
 
@@ -173,14 +170,11 @@ or run more than one seed in CI. The known issues below list what remains.
   some outputs unknown, because the specification gives no outputs for a
   domain that was never reset, so `make gate` tries each reset alone only
   after both have been through a reset (doc/gate_level.rst).
-- SEED does not change the stimulus of the 34 frame phase tests of
-  test_inst_skew, which keep their fixed draws, nor of the unit testbenches.
-- The target frames of the instance lag tests at every frame phase, the enable
-  delays that put them there, the anchor symbols of three latency tests, and
-  the target frames of the unit tests lag_at_limit_each_phase and
-  lag_over_limit_each_phase were read from simulation, because the model does
-  not predict when a group aligns. The tests check them and fail if alignment
-  moves to another frame.
+- SEED does not change the stimulus of the unit testbenches.
+- The model predicts when a group aligns from windows that the interface
+  specification gives for lane lock, arming and the end of WAIT. The tests
+  that use the prediction choose their stimulus clear of the window edges, so
+  each expects exactly one target frame, and no test probes a window's edge.
 - The instance skew tests and some corner tests measure no latency.
 - test_inst_skew runs 38 tests and takes 7 to 12 minutes, the longest module
   of `make test`.
