@@ -11,7 +11,7 @@ RTL_DIR := rtl
 INCLUDE_DIRS := $(RTL_DIR)
 RESETS := rst_ni preset_ni
 SYNTH_DEFINES := KPF_RAM_MACROS
-SDC := syn/$(TOP).sdc
+SDC := syn/kpf_framer.sdc
 SYNTH_UNITS := csr=u_csr.* cfg_sync=u_cfg_sync.* reset_sync=u_rst_*.* am_lock=g_lane*.u_am_lock.* \
 	lane_deskew=u_lane_deskew.* lane_xbar=u_lane_xbar.* dec_port=u_dec_port.* \
 	deinterleave=g_slot*.u_deinterleave.* oh_extract=g_slot*.u_oh_extract.* inst_align=u_inst_align.*
@@ -128,8 +128,8 @@ $(BUILD)/test/random_start/%/results.xml: SIM_ARGS += $(call random_start_args,$
 $(BUILD)/test/random_start/%/results.xml: FORCE
 	@$(call run_cocotb,$(RTL_LIST),$(TOP),$*,$(@D),dv/tests $(DV_PATH),random_start/,$(INCLUDE_DIRS))
 
-TX_RANDOM_START_UNITS := kpf_tx_csr kpf_tx_cfg_sync kpf_tx_timer kpf_tx_blk_source kpf_tx_gearbox \
-	kpf_tx_lane_mux kpf_tx_marker
+TX_RANDOM_START_UNITS := kpf_tx_csr kpf_tx_cfg_sync kpf_tx_timer kpf_tx_blk_source kpf_tx_fifo \
+	kpf_tx_oh_build kpf_tx_gearbox kpf_tx_lane_mux kpf_tx_marker
 
 $(BUILD)/test/tx_random_start/%/results.xml: export COCOTB_TEST_FILTER = RandomInitialState
 $(BUILD)/test/tx_random_start/%/results.xml: SIM_ARGS += $(call random_start_args,$(TX_RANDOM_START_UNITS))
@@ -173,7 +173,7 @@ synth:
 	$(call synthesize,$(RTL_LIST),$(TOP),$(SDC),$(BUILD)/synth,$(INCLUDE_DIRS),$(RESETS),$(SYNTH_DEFINES),$(SYNTH_UNITS))
 	$(PYTHON) syn/report.py $(BUILD)/synth/summary.json
 
-TX_SDC := syn/$(TX_TOP).sdc
+TX_SDC := $(SDC)
 TX_SYNTH_UNITS := csr=u_csr.* cfg_sync=u_cfg_sync.* reset_sync=u_rst_*.* timer=g_slice*.u_timer.* \
 	blk_source=g_slice*.u_blk_source.* gearbox=g_slice*.u_gearbox.* lane_mux=u_lane_mux.* \
 	marker=g_lane*.u_marker.*
@@ -184,40 +184,61 @@ synth-tx:
 	$(PYTHON) syn/report.py $(BUILD)/synth-tx/summary.json
 
 # LAYOUT
-# Every unit of PNR_UNITS is synthesized alone with its inner stages, laid
-# out, and its routed netlist is proved equal to its RTL. make -k goes on with
-# the other units when one fails, and the summary names what failed. Each step
-# writes its run time in seconds beside its results.
+# Every unit of PNR_UNITS (receiver) or PNR_TX_UNITS (transmitter) is
+# synthesized alone with its inner stages, laid out, and its routed netlist is
+# proved equal to its RTL. A unit takes the file list, constraints and defines
+# of its block. make -k goes on with the other units when one fails, and the
+# summary names what failed. Each step writes its run time in seconds beside
+# its results.
 PNR_BUILD := $(BUILD)/pnr
 PNR_CONFIG := pnr/config.mk
+PNR_LIST_rx := $(RTL_LIST)
+PNR_LIST_tx := $(TX_LIST)
+PNR_SDC_rx := $(SDC)
+PNR_SDC_tx := $(TX_SDC)
+PNR_DEFINES_rx := $(SYNTH_DEFINES)
+PNR_DEFINES_tx :=
+pnr_list = $(PNR_LIST_$(call pnr_block,$(1)))
+pnr_sdc = $(PNR_SDC_$(call pnr_block,$(1)))
+pnr_defines = $(PNR_DEFINES_$(call pnr_block,$(1)))
 pnr_flow_results = $(PNR_BUILD)/$(1)/flow/results/asap7/$(1)/base
 pnr_flow_reports = $(PNR_BUILD)/$(1)/flow/reports/asap7/$(1)/base
 start_clock = @mkdir -p $(dir $(1)) && date +%s > $(1).start
 stop_clock = @echo $$(( $$(date +%s) - $$(cat $(1).start) )) > $(1).seconds
 
-# The gate-level runs of make gate belong to the release check too.
-# PNR_GATE=0 leaves them out, for a quick look at a few units.
+# The gate-level runs of make gate and make gate-tx belong to the release
+# check too. PNR_GATE=0 leaves them out, for a quick look at a few units.
 PNR_GATE ?= 1
 pnr_gate_results = $(foreach module,$(GATE_MODULES),$(BUILD)/gate/netlist/$(module)/results.xml)
+pnr_tx_gate_results = $(foreach module,$(GATE_TX_MODULES),$(BUILD)/gate-tx/netlist/$(module)/results.xml)
 
+.PHONY: pnr-tx
 pnr:
 	@$(MAKE) --no-print-directory -k $(foreach unit,$(PNR_UNITS),$(PNR_BUILD)/$(unit)/equivalence.done) \
 		$(if $(filter 1,$(PNR_GATE)),$(pnr_gate_results)) || true
 	$(PYTHON) pnr/report.py --build $(PNR_BUILD) $(PNR_UNITS)
 	$(if $(filter 1,$(PNR_GATE)),@$(PYTHON) tools/test_summary.py $(pnr_gate_results))
 
-$(PNR_BUILD)/%/synth.done: $(RTL_SOURCES) $(SDC) pnr/units.mk
+pnr-tx:
+	@$(MAKE) --no-print-directory -k $(foreach unit,$(PNR_TX_UNITS),$(PNR_BUILD)/$(unit)/equivalence.done) \
+		$(if $(filter 1,$(PNR_GATE)),$(pnr_tx_gate_results)) || true
+	$(PYTHON) pnr/report.py --build $(PNR_BUILD) $(PNR_TX_UNITS)
+	$(if $(filter 1,$(PNR_GATE)),@$(PYTHON) tools/test_summary.py $(pnr_tx_gate_results))
+
+# The constraints of a unit's own block are a prerequisite of its synthesis.
+.SECONDEXPANSION:
+$(PNR_BUILD)/%/synth.done: $(RTL_SOURCES) $$(call pnr_sdc,$$*) pnr/units.mk
 	@rm -rf $(PNR_BUILD)/$*
 	$(call start_clock,$(PNR_BUILD)/$*/synth)
 	@echo '$(or $(PNR_PARAMETERS_$*),full)' > $(PNR_BUILD)/$*/size
-	$(call synthesize,$(RTL_LIST),$(call pnr_top,$*),$(SDC),$(PNR_BUILD)/$*/synth,$(INCLUDE_DIRS),rst_ni,$(SYNTH_DEFINES),,$(PNR_PARAMETERS_$*),$(PNR_BUILD)/$*/synth/stages)
+	$(call synthesize,$(call pnr_list,$*),$(call pnr_top,$*),$(call pnr_sdc,$*),$(PNR_BUILD)/$*/synth,$(INCLUDE_DIRS),rst_ni,$(call pnr_defines,$*),,$(PNR_PARAMETERS_$*),$(PNR_BUILD)/$*/synth/stages)
 	$(call stop_clock,$(PNR_BUILD)/$*/synth)
 	@touch $@
 
 $(PNR_BUILD)/%/layout.done: $(PNR_BUILD)/%/synth.done $(PNR_CONFIG) $(wildcard pnr/*.tcl)
 	@rm -rf $(PNR_BUILD)/$*/flow $(PNR_BUILD)/$*/equivalence $(PNR_BUILD)/$*/layout.seconds $(PNR_BUILD)/$*/equivalence.seconds
 	$(call start_clock,$(PNR_BUILD)/$*/layout)
-	$(call layout,$(PNR_CONFIG),$*,$(call pnr_top,$*),$(PNR_BUILD)/$*/synth/$(call pnr_top,$*).v,$(SDC),$(PNR_BUILD)/$*/flow)
+	$(call layout,$(PNR_CONFIG),$*,$(call pnr_top,$*),$(PNR_BUILD)/$*/synth/$(call pnr_top,$*).v,$(call pnr_sdc,$*),$(PNR_BUILD)/$*/flow)
 	$(call stop_clock,$(PNR_BUILD)/$*/layout)
 	@touch $@
 
@@ -279,6 +300,42 @@ $(BUILD)/gate/netlist/%/results.xml: $(BUILD)/gate/netlist/sources.f FORCE
 
 $(BUILD)/gate/rtl/%/results.xml: $(BUILD)/gate/rtl/sources.f FORCE
 	@$(call run_cocotb,$<,$(TOP),$*,$(@D),$(GATE_PATH_$*),gate-rtl/,$(INCLUDE_DIRS))
+
+# TRANSMITTER
+# The transmitter's netlist runs one top-level test and its own reset check
+# from unknown state the same way. It has no RAM macros, so no model of them
+# is read. make gate-tx-rtl runs the same two on the RTL.
+GATE_TX_NETLIST := $(BUILD)/synth-tx/$(TX_TOP).v
+GATE_TX_MODULES := test_tx_latency test_tx_reset_x
+GATE_PATH_test_tx_latency := dv/tests $(DV_PATH)
+GATE_PATH_test_tx_reset_x := dv/gate
+
+.PHONY: gate-tx gate-tx-rtl
+
+$(GATE_TX_NETLIST): $(RTL_SOURCES) $(TX_SDC) tools/synth.tcl
+	$(MAKE) synth-tx
+
+gate-tx: $(foreach module,$(GATE_TX_MODULES),$(BUILD)/gate-tx/netlist/$(module)/results.xml)
+	@$(PYTHON) tools/test_summary.py --save $(BUILD)/gate-tx/netlist/summary.txt $^
+
+gate-tx-rtl: $(foreach module,$(GATE_TX_MODULES),$(BUILD)/gate-tx/rtl/$(module)/results.xml)
+	@$(PYTHON) tools/test_summary.py --save $(BUILD)/gate-tx/rtl/summary.txt $^
+
+$(BUILD)/gate-tx/netlist/sources.f: $(GATE_TX_NETLIST) FORCE
+	@mkdir -p $(@D)
+	@printf '%s\n' $(GATE_TX_NETLIST) $(GATE_CELLS) > $@
+
+# Only the single 100G group runs from its module.
+$(BUILD)/gate-tx/%/test_tx_latency/results.xml: export COCOTB_TEST_FILTER = ^test_tx_latency\.Latency100G$$
+$(BUILD)/gate-tx/netlist/%/results.xml: SIM_ARGS += $(GATE_SIM_ARGS)
+$(BUILD)/gate-tx/netlist/%/results.xml: SIM_TIMEOUT = $(GATE_TIMEOUT)
+$(BUILD)/gate-tx/netlist/%/results.xml: SIM_THREADS = $(GATE_THREADS)
+
+$(BUILD)/gate-tx/netlist/%/results.xml: $(BUILD)/gate-tx/netlist/sources.f FORCE
+	@$(call run_cocotb,$<,$(TX_TOP),$*,$(@D),$(GATE_PATH_$*),gate-tx/)
+
+$(BUILD)/gate-tx/rtl/%/results.xml: $(TX_LIST) FORCE
+	@$(call run_cocotb,$<,$(TX_TOP),$*,$(@D),$(GATE_PATH_$*),gate-tx-rtl/,$(INCLUDE_DIRS))
 
 # MUTANTS
 # The deliberate test bugs of mutants/table.csv, each run on its own copy of

@@ -147,3 +147,117 @@ time.
 A netlist run held about 6.4 GB of memory and simulated about 2 cycles a
 second. ``GATE_NETLIST`` can name another netlist with the same ports, such
 as a routed one.
+
+Transmitter
+-----------
+
+The synthesized full-size transmitter (``build/synth-tx/kpf_tx_framer.v``
+from ``make synth-tx``, 141,593 cells with 29,531 registers and no RAM
+macro) is simulated the same way, at zero delay in four states with the
+cell models of the platform. ``make gate-tx`` synthesizes first when the
+netlist is missing or older than the RTL, then runs two checks and fails if
+either fails:
+
+- the top-level test ``test_tx_latency.Latency100G``, one 100G group at
+  M = 4 for four frames, with every lane word, ``blk_ready_o``, ``irq_o``
+  and register read compared with the model in every cycle, and the block
+  latency held to 32 cycles,
+- ``test_tx_reset_x.reset_from_x`` in ``dv/gate``, the reset check from
+  unknown state described below.
+
+``make gate-tx-rtl`` runs the same two on the RTL. The top-level test was
+taken from the transmitter's latency tests because the full-load tests have
+no class with a single 100G group. ``make pnr-tx`` includes both netlist
+runs unless ``PNR_GATE=0`` is given.
+
+Reset check from unknown state
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The watched outputs are ``blk_ready_o``, ``lane_data_o``, ``pready_o``,
+``pslverr_o`` and ``irq_o``. Every register starts at X. Every input is
+known from time 0 and is driven at the falling clock edge. The clock is low
+for one period and then toggles at 2222 ps. Blocks and lane ready are held
+at zero until traffic starts. From then on every slot offers a block with
+new random data in every cycle and every lane is ready.
+
+The check runs these steps in one simulation:
+
+#. Both resets are low from time 0 for 8 rising edges and are released
+   together. The design then idles for 300 cycles, which is longer than the
+   256-cycle drain that follows ``preset_ni``.
+#. ID is read and checked, all 24 interrupt enables are set, and the check
+   waits for DRAINING to clear. Group 0 is then enabled as one 100G PHY on
+   slice 0 at M = 4. GRP_STATUS must show it running within 2,000 cycles,
+   and it must accept blocks in the next 300 cycles.
+#. ``rst_ni`` alone is pulsed low for 8 rising edges. The group must run
+   again within 2,000 cycles and accept blocks in the next 300.
+#. ``preset_ni`` alone is pulsed low for 8 rising edges, with an APB read of
+   ID started in the same cycle. The read must complete with the ID after
+   the release. The group, now disabled, must drain, GRP_CFG must read zero,
+   no block may be accepted in the next 300 cycles, and every lane must then
+   send zeros.
+
+The outputs are sampled at every falling edge from the one after the second
+rising edge of step 1 to the end of the test, and one bit that is X or Z
+fails the test. While ``rst_ni`` is in force (from its second low edge to
+its release) ``blk_ready_o`` and ``lane_data_o`` must also be zero, and
+while ``preset_ni`` is in force ``blk_ready_o``, ``pready_o`` and ``irq_o``
+must be zero.
+
+As for the receiver, each reset is tried alone only after both have been
+through a reset. We tried each reset alone from X once on the RTL and once
+on the netlist, with the outputs watched from the second edge to 300 cycles
+after the release (306 samples of each output). These runs are not part of
+``make gate-tx``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset from X
+     - RTL
+     - Netlist
+   * - ``rst_ni`` alone
+     - ``irq_o`` X in every sample, and the design's own assertions failed
+       2,763 times (``a_irq_known`` and ``a_enabled_not_draining``)
+     - ``irq_o`` X in every sample, ``blk_ready_o`` X from the 11th sample
+       on (296) and ``lane_data_o`` from the 22nd (285)
+   * - ``preset_ni`` alone
+     - ``lane_data_o`` X in the first sample, and the design's own
+       assertions failed 248 times, the first ``a_skid_level_equal``
+     - ``lane_data_o`` X in the first sample
+
+We also watched both resets from the first falling edge of step 1 once on
+each view. ``lane_data_o`` and ``irq_o`` were X in the first sample on both,
+``blk_ready_o`` also on the netlist, and every output was known from the
+second sample on. The check therefore sees an unknown output, and it starts
+where the internal resets take hold.
+
+Results
+~~~~~~~
+
+Each check was run once, with seed 1, on two simulator threads of a shared
+machine, by ``make BUILD=build-pnr gate-tx`` and
+``make BUILD=build-pnr gate-tx-rtl``. The netlist gave the same cycle counts
+as the RTL in both checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - RTL (``make gate-tx-rtl``)
+     - Netlist (``make gate-tx``)
+   * - ``test_tx_latency.Latency100G``
+     - passed, 1,301 cycles compared with no lane word, ready or interrupt
+       error, latency 9 to 13 cycles over 627 blocks, under 1 s of
+       simulation
+     - passed, the same figures, 132 s of simulation
+   * - ``test_tx_reset_x.reset_from_x``
+     - passed, 1,576 cycles, no unknown sample, running 36 cycles after the
+       enable and 39 after the ``rst_ni`` pulse, 564 blocks accepted, under
+       1 s of simulation
+     - passed, the same figures, 155 s of simulation
+
+``make gate-tx`` took 5 minutes with the netlist already built. Synthesis
+of the netlist, when it is needed, adds under a minute. ``make pnr-tx`` ran the same two
+checks on the same netlist with the same results. The routed unit netlists
+and the other top-level transmitter tests were not run at gate level.

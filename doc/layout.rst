@@ -11,7 +11,7 @@ Settings
 --------
 
 ``pnr/config.mk`` holds the flow settings of every unit and
-``syn/kpf_rx_framer.sdc`` the constraints, with separate minimum and maximum
+``syn/kpf_framer.sdc`` the constraints of both blocks, with separate minimum and maximum
 delays on every port. The reset false path of the SDC applies only at the
 top, where each reset input passes its own synchronizer. A unit laid out
 alone gets its ``rst_ni`` from a synchronizer flop, so there it is timed like
@@ -103,3 +103,192 @@ Notes on the flow
   than paired one to one. Where the reference of the RTL holds an unknown
   value, it would be taken as don't care and the summary would say so. No
   unit needs that in the last run.
+
+Transmitter
+-----------
+
+The transmitter is laid out the same way, unit by unit at 2222 ps, from the
+same ``pnr/config.mk``. ``make pnr-tx`` runs its units (``PNR_TX_UNITS`` in
+``pnr/units.mk``) and the gate-level runs of ``make gate-tx``, and fails if
+any unit misses any check of the receiver's list above. A unit named
+``tx_*`` is synthesized from ``rtl/kpf_tx_framer.f``, every other unit from
+the receiver's list. Both blocks take their constraints from
+``syn/kpf_framer.sdc``. kpf_reset_sync is shared, so it is laid out once for
+both blocks under the name ``reset_sync``.
+
+The transmitter has no RAM macros, so its own units are sized by
+utilization, and kpf_reset_sync keeps its fixed die. Every unit is far
+under 40,000 cells, so every unit runs at full size with its default
+parameters. A unit that the top repeats is laid out as one
+instance.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances in the top
+     - Cells after synthesis
+     - Size laid out
+   * - kpf_tx_timer
+     - 8, one a slice
+     - 577
+     - full, slice 0
+   * - kpf_tx_blk_source (with kpf_tx_fifo and kpf_tx_oh_build)
+     - 8, one a slot
+     - 4,545
+     - full, slot 0
+   * - kpf_tx_gearbox
+     - 8, one a slot
+     - 7,337
+     - full
+   * - kpf_tx_lane_mux
+     - 1
+     - 8,552
+     - full
+   * - kpf_tx_marker
+     - 32, one a lane
+     - 768
+     - full, lane 0
+   * - kpf_tx_csr
+     - 1
+     - 11,944
+     - full
+   * - kpf_tx_cfg_sync
+     - 1
+     - 2,119
+     - full
+   * - kpf_reset_sync
+     - 2
+     - 6
+     - full
+
+Results
+~~~~~~~
+
+The figures are from one run of ``make BUILD=build-pnr PNR_CORES=2 pnr-tx``
+on the current RTL, one unit at a time with two cores each, on a machine
+shared with other jobs. Every unit passed, and so did both gate-level runs.
+Slack is in ps and the times are in seconds. Cells and area
+leave out fill, decap and tap cells, so the cell counts include the hold
+buffers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+     - Equivalence
+     - Synthesis, layout, check (s)
+   * - tx_timer
+     - 703
+     - 98.2
+     - 577.7
+     - 12.0
+     - 789.3
+     - 10.3
+     - 0
+     - equivalent
+     - 1, 42, 1
+   * - tx_blk_source
+     - 6,041
+     - 767.0
+     - 759.2
+     - 34.0
+     - 803.2
+     - 14.2
+     - 0
+     - equivalent
+     - 1, 45, 2
+   * - tx_gearbox
+     - 9,810
+     - 1,327.1
+     - 279.1
+     - 39.2
+     - 570.9
+     - 14.0
+     - 0
+     - equivalent
+     - 2, 66, 3
+   * - tx_lane_mux
+     - 21,588
+     - 2,500.6
+     - 1,004.3
+     - 25.6
+     - 1,269.1
+     - 11.3
+     - 0
+     - equivalent
+     - 2, 75, 6
+   * - tx_marker
+     - 975
+     - 125.5
+     - 731.7
+     - 36.6
+     - 1,133.2
+     - 19.1
+     - 0
+     - equivalent
+     - 1, 50, 1
+   * - tx_csr
+     - 14,115
+     - 2,013.7
+     - 129.6
+     - 50.2
+     - 499.7
+     - 14.6
+     - 0
+     - equivalent
+     - 3, 75, 6
+   * - tx_cfg_sync
+     - 5,134
+     - 621.7
+     - 1,220.4
+     - 22.8
+     - 1,373.5
+     - 10.5
+     - 0
+     - equivalent
+     - 1, 42, 1
+   * - reset_sync
+     - 11
+     - 1.4
+     - 1,309.7
+     - 16.2
+     - 1,412.9
+     - 11.3
+     - 0
+     - equivalent
+     - 1, 35, 1
+
+Every net was routed, the filled layouts of all eight had no DRC violation
+either, and no check needed unknown values taken as don't care. The whole
+run took 12 minutes 42 seconds, of which the gate-level runs (see the
+gate-level notes, section Transmitter) took about 5.
+
+Notes on the transmitter
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+- Hold repair sets the cell counts of three units. kpf_tx_lane_mux registers
+  its 8 chunk inputs straight into its lane registers and got 7,846 hold
+  buffers of its 21,588 cells. kpf_tx_cfg_sync got 1,415 and kpf_tx_gearbox
+  1,125. The cause is the 40 ps minimum input delay against the clock tree
+  latency, as for kpf_dec_port. In the full transmitter these inputs mostly
+  come straight from registers of the neighbouring units, so a budget at
+  the unit ports would remove most of them.
+- The worst setup path of kpf_tx_csr runs from ``pwdata_i`` to
+  ``pslverr_o`` without a register, because the refusal of a write depends
+  on its address and data. With 660 ps of input and of output delay it keeps
+  129.6 ps at WC. Synthesis of the full transmitter estimates 21.1 ps for
+  the same kind of path (from ``paddr_i``), the least margin in the block.
+- We also ran ``make BUILD=build-pnr PNR_CORES=2 PNR_GATE=0
+  PNR_UNITS=oh_extract pnr`` after the change of the rules, to see a
+  receiver unit through them (passed, 4,746 cells, setup 546.8 ps and hold
+  31.6 ps at WC). The other receiver units were not run again.
+- Not run: a layout of the whole transmitter, and simulation of the routed
+  unit netlists.

@@ -6,7 +6,7 @@ export PLATFORM = asap7
 export DESIGN_NAME = $(PNR_TOP)
 export DESIGN_NICKNAME = $(PNR_UNIT)
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
-export SDC_FILE = $(abspath $(PNR_HOME)../syn/kpf_rx_framer.sdc)
+export SDC_FILE = $(abspath $(PNR_HOME)../syn/kpf_framer.sdc)
 
 # CORNERS
 # The slow corner sets the libraries of the steps that take one. Setup and

@@ -6,7 +6,13 @@ PNR_ALL_UNITS := am_lock lane_deskew lane_xbar dec_port deinterleave oh_extract 
 	cfg_sync reset_sync
 PNR_UNITS ?= $(PNR_ALL_UNITS)
 
+# Transmitter units are named tx_*. The reset synchronizer is shared with the
+# receiver and is laid out once for both.
+PNR_TX_ALL_UNITS := tx_timer tx_blk_source tx_gearbox tx_lane_mux tx_marker tx_csr tx_cfg_sync reset_sync
+PNR_TX_UNITS ?= $(PNR_TX_ALL_UNITS)
+
 pnr_top = kpf_$(1)
+pnr_block = $(if $(filter tx_%,$(1)),tx,rx)
 
 # Top parameters as name=value. kpf_inst_align is under 40,000 cells at full
 # size but holds 160 RAM macros, so it also runs reduced, with 10.
