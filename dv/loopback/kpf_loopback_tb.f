@@ -1,0 +1,33 @@
+rtl/kpf_pkg.sv
+rtl/kpf_tx_pkg.sv
+rtl/kpf_ram_1r1w.sv
+rtl/kpf_reset_sync.sv
+rtl/kpf_csr_counter.sv
+rtl/kpf_csr_cfg.sv
+rtl/kpf_csr.sv
+rtl/kpf_cfg_sync.sv
+rtl/kpf_am_lock.sv
+rtl/kpf_lane_deskew_fifo.sv
+rtl/kpf_lane_deskew.sv
+rtl/kpf_lane_xbar.sv
+rtl/kpf_dec_port.sv
+rtl/kpf_deinterleave_gearbox.sv
+rtl/kpf_deinterleave.sv
+rtl/kpf_oh_extract_crc.sv
+rtl/kpf_oh_extract.sv
+rtl/kpf_onehot_select.sv
+rtl/kpf_inst_align_fifo.sv
+rtl/kpf_inst_align_grp.sv
+rtl/kpf_inst_align.sv
+rtl/kpf_rx_framer.sv
+rtl/kpf_tx_csr.sv
+rtl/kpf_tx_cfg_sync.sv
+rtl/kpf_tx_timer.sv
+rtl/kpf_tx_fifo.sv
+rtl/kpf_tx_oh_build.sv
+rtl/kpf_tx_blk_source.sv
+rtl/kpf_tx_gearbox.sv
+rtl/kpf_tx_lane_mux.sv
+rtl/kpf_tx_marker.sv
+rtl/kpf_tx_framer.sv
+dv/loopback/kpf_loopback_tb.sv
