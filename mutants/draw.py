@@ -14,6 +14,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "mutants" / "table.csv"
 SEED = "kpf-rx-framer mutants 1"
+TX_SEED = "kpf-tx-framer mutants 1"
 COUNT = 30
 PER_UNIT = 4  # rows of one unit in the first draw, so that every unit is hit
 NOTE = ("# Deliberate test bugs. Each row is one fault, applied by mutants/run.py to a copy "
@@ -50,6 +51,29 @@ UNITS = {
             "top/test_bringup_100g:BringupM4",
             "top/test_bringup_100g:BringupM4"),
 }
+
+# The transmitter's units draw their own 30 rows, with a seed of their own.
+TX_UNITS = {
+    "tx_timer": (["kpf_tx_timer.sv"],
+                 "tx/test_tx_ready:ReadyMismatch400G",
+                 "tx/test_tx_markers:MarkersM4To7"),
+    "tx_blk_source": (["kpf_tx_blk_source.sv", "kpf_tx_fifo.sv", "kpf_tx_oh_build.sv"],
+                      "tx/test_tx_underrun:UnderrunRandomGaps",
+                      "tx/test_tx_full_load:FullBondedMix"),
+    "tx_gearbox": (["kpf_tx_gearbox.sv"],
+                   "tx/test_tx_full_load:FullBondedMix",
+                   "tx/test_tx_full_load:FullBondedMix"),
+    "tx_lane_mux": (["kpf_tx_lane_mux.sv"],
+                    "tx/test_tx_full_load:FullBondedMix",
+                    "tx/test_tx_full_load:FullBondedMix"),
+    "tx_marker": (["kpf_tx_marker.sv"],
+                  "tx/test_tx_ready:Ready100GBonded",
+                  "tx/test_tx_markers:MarkersM4To7"),
+    "tx_csr": (["kpf_tx_csr.sv", "kpf_tx_cfg_sync.sv"],
+               "tx/test_tx_registers:TxRegIrqCounters",
+               "tx/test_tx_registers:TxRegAccessTypes"),
+}
+BLOCKS = {"rx": (UNITS, SEED), "tx": (TX_UNITS, TX_SEED)}
 
 # OPERATORS
 # Each operator changes the first place on a line where it applies. The list
@@ -183,18 +207,18 @@ def candidates(path):
 
 # The order of the candidate lines comes from shuf, fed with bytes drawn from
 # SEED, so every draw gives the same order and --add continues it.
-def seed_bytes(size):
+def seed_bytes(size, seed):
     out = bytearray()
     counter = 0
     while len(out) < size:
-        out += hashlib.sha256(f"{SEED}:{counter}".encode()).digest()
+        out += hashlib.sha256(f"{seed}:{counter}".encode()).digest()
         counter += 1
     return bytes(out[:size])
 
 
-def shuffled(keys):
+def shuffled(keys, seed):
     with tempfile.NamedTemporaryFile() as source, tempfile.NamedTemporaryFile("w") as listing:
-        source.write(seed_bytes(1 << 20))
+        source.write(seed_bytes(1 << 20, seed))
         source.flush()
         listing.write("\n".join(keys) + "\n")
         listing.flush()
@@ -203,29 +227,38 @@ def shuffled(keys):
     return output.split()
 
 
-def draw(existing, count):
+def draw(existing, count, block="rx"):
+    unit_files, seed = BLOCKS[block]
     pool = {}
-    for unit, (files, _, _) in UNITS.items():
+    for unit, (files, _, _) in unit_files.items():
         for name in files:
+            if not (ROOT / "rtl" / name).exists():
+                continue
             for number, code in candidates(ROOT / "rtl" / name):
                 pool[f"{name}:{number}"] = (unit, name, number, code)
 
+    # The balance of units and classes counts the rows of this block only.
+    own = [row for row in existing if row["unit"] in unit_files]
     taken = {(row["file"], int(row["line"])) for row in existing}
-    units = Counter(row["unit"] for row in existing)
-    classes = Counter(row["class"] for row in existing)
-    used = Counter(row["operator"] for row in existing)
-    per_class = (len(existing) + count + 1) // 2
-    per_unit = max(PER_UNIT, -(-(len(existing) + count) // len(UNITS)))
+    units = Counter(row["unit"] for row in own)
+    classes = Counter(row["class"] for row in own)
+    used = Counter(row["operator"] for row in own)
+    per_class = (len(own) + count + 1) // 2
+    per_unit = max(PER_UNIT, -(-(len(own) + count) // len(unit_files)))
     # A row whose line is gone leaves the table, so new rows are numbered
     # after the highest number ever drawn, never by the row count.
     first_id = max((int(row["id"][1:]) for row in existing), default=0) + 1
     rows = []
 
-    for key in shuffled(sorted(pool)):
+    # A unit with too few lines of its own leaves its share to the others,
+    # one more row per unit on each further pass over the same order.
+    order = shuffled(sorted(pool), seed)
+    keys = [key for extra in range(count) for key in order]
+    for index, key in enumerate(keys):
         if len(rows) == count:
             break
         unit, name, number, code = pool[key]
-        if (name, number) in taken or units[unit] >= per_unit:
+        if (name, number) in taken or units[unit] >= per_unit + index // len(order):
             continue
         kind = line_class(code)
         if classes[kind] >= per_class:
@@ -237,7 +270,7 @@ def draw(existing, count):
         if not faults:
             continue
         operator, new = min(faults, key=lambda item: used[item[0]])
-        _, control_test, data_test = UNITS[unit]
+        _, control_test, data_test = unit_files[unit]
         rows.append({
             "id": f"M{first_id + len(rows):02d}",
             "unit": unit,
@@ -250,6 +283,7 @@ def draw(existing, count):
             "test": control_test if kind == "control" else data_test,
             "verdict": "",
         })
+        taken.add((name, number))
         units[unit] += 1
         classes[kind] += 1
         used[operator] += 1
@@ -276,11 +310,15 @@ def main():
     parser.add_argument("--table", type=Path, default=TABLE)
     parser.add_argument("--add", type=int, help="append this many rows to an existing table")
     parser.add_argument("--show", action="store_true", help="print the candidate count of each unit")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="rx",
+                        help="draw from the receiver's units or the transmitter's")
     args = parser.parse_args()
+    unit_files = BLOCKS[args.block][0]
 
     if args.show:
-        for unit, (files, _, _) in UNITS.items():
-            lines = [code for name in files for _, code in candidates(ROOT / "rtl" / name)]
+        for unit, (files, _, _) in unit_files.items():
+            lines = [code for name in files if (ROOT / "rtl" / name).exists()
+                     for _, code in candidates(ROOT / "rtl" / name)]
             kinds = Counter(line_class(code) for code in lines)
             print(f"{unit:<13} {len(lines):4} lines, {kinds['control']} control, {kinds['data']} data")
         return 0
@@ -294,7 +332,7 @@ def main():
         write_table(args.table, rows)
     else:
         existing = read_table(args.table)
-        rows = draw(existing, args.add)
+        rows = draw(existing, args.add, args.block)
         write_table(args.table, existing + rows)
     for row in rows:
         print(f"{row['id']} {row['unit']:<13} {row['class']:<8} {row['file']}:{row['line']} "

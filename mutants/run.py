@@ -46,7 +46,7 @@ def read_table(path):
 def split_test(test):
     """(module run under build/test, cocotb filter, test name) of a table entry."""
     run, _, name = test.partition(":")
-    if not run.startswith(("top/", "unit/")) or not name:
+    if not run.startswith(("top/", "unit/", "tx/", "loopback/")) or not name:
         raise SystemExit(f"error: test '{test}' is not RUN:NAME")
     module = run.rsplit("/", 1)[-1]
     return run, f"^{re.escape(module)}\\.{re.escape(name)}$", name
