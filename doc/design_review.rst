@@ -7,7 +7,9 @@ it and reported the faults they could show. A second reading of the plan and
 the requirements added three more cases (S1 to S3). The timing redesign of
 the instance alignment, which decodes the group shape into registers and
 flushes the slot FIFOs one cycle after an abort, got the same review and
-added R1. The table keeps each
+added R1. The transmitter's plan was read the same way by a reviewer who got
+the requirements, the format specification and that plan, which added TR-1
+to TR-3. The table keeps each
 finding, its fix and the test or run that covers it. Every covering test
 named here runs in ``make test``.
 
@@ -148,3 +150,35 @@ named here runs in ``make test``.
      - instance alignment unit tests lag_at_limit_each_phase and
        lag_over_limit_each_phase, test_inst_skew.InstanceLag512Phase0,
        Phase1, Phase2 and InstanceLag513Phase2, and test_latency.
+   * - TR-1
+     - Transmitter, 2 x 200G at M = 4, the lane 0 ready of the second PHY
+       rising 600 cycles after the start. Frame n of that PHY left 600
+       cycles after the first PHY's for good, past the receiver's 1.1 us
+       between PHYs, while both PHYs were reported as running.
+     - high
+     - A group starts in the first cycle after its start delay in which the
+       lane 0 ready of every PHY is high. Each slice counts its PHY's
+       advances against the group's first PHY, and past 256 the group raises
+       a held slip alarm, counts it and interrupts.
+     - test_tx_slip.SlipLateStart, SlipLateStartFirstPhy, SlipInTraffic,
+       SlipInTrafficWholePhy, SlipInTrafficFirstPhy, and
+       loopback/test_loopback.staggered_phy_ready.
+   * - TR-2
+     - Transmitter at M = 5 (P = 1297). Word 217 holds marker symbols 5 to
+       10, but a timer that only says "six marker symbols, leading or
+       trailing" gave it symbols 0 to 5 or 6 to 11.
+     - medium
+     - The timer gives the index of the first marker symbol of each word,
+       and the marker unit takes its symbols from that index.
+     - test_tx_markers.MarkersM4To7, MarkersM5Bonded, MarkersM254 and
+       MarkersM255, which compare every lane word with the model.
+   * - TR-3
+     - Transmitter, group 2 disabled under traffic with valid held high. A
+       block was accepted in the cycle after EN fell, then either lost in
+       the flush or sent as the first block of the next configuration.
+     - medium
+     - Ready is ANDed with the slot's enable in the registers, so it falls
+       in the cycle after the disabling write. A flush wins over a write,
+       and a write to a disabled slot's FIFO is asserted never to happen
+       (and proved in make formal).
+     - test_tx_reconfig.TxReconfigGroup2.

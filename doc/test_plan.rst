@@ -461,3 +461,80 @@ with no output marker in the same cycle, which no test aims at, and
 simulation. Branches that stay unhit are listed in the annotated sources
 that ``make coverage`` writes to ``build/coverage/annotated``.
 
+
+Transmitter
+-----------
+
+``kpf_tx_framer`` is verified at its top level by the pyuvm tests
+``dv/tests/test_tx_*.py``, which run on its own file list. A lock-step
+harness (``dv/env/kpf_tx_env``) drives every slot and every lane ready and
+compares, in every cycle, every lane word, ``blk_ready_o`` and ``irq_o`` with
+the transmitter part of the reference model (``kpf_model.tx_framer``). The
+model is written from the interface and format specifications and has its
+own pytest tests in ``dv/tests/unit_model/test_tx_framer.py``, among them the
+worked examples of the format and a round trip through the receiving helpers
+of the model. The loopback testbench ``dv/loopback`` holds both blocks and
+checks the receiver's output against the blocks given to the transmitter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Feature
+     - Tests
+   * - Every PHY kind, bonded groups of one to eight PHYs, eight groups live,
+       ready high: a new word on every lane in every cycle, no underrun
+     - test_tx_full_load (all thirteen tests)
+   * - Random ready per PHY with single drops and long low runs, and lanes of
+       one PHY with different ready (counted, interrupted, words move on
+       lane 0)
+     - test_tx_ready (all eight tests)
+   * - M = 4, 5, 6, 7, 254 and 255, the marker at all six positions of a word
+     - test_tx_markers.MarkersM4To7, MarkersM5Bonded, MarkersM254, MarkersM255
+   * - Underrun at a payload block, right after the OH block and over a whole
+       frame, framing unmoved
+     - test_tx_underrun (all five tests)
+   * - Reconfiguration of group 2 from 2 x 100G to 1 x 200G under traffic,
+       SLOT_MID and SLOT_DIAG changed under traffic
+     - test_tx_reconfig.TxReconfigGroup2, TxSlotOverheadUnderTraffic,
+       test_tx_full_load.FullOhRegisterWrites, FullOhBuildEdge
+   * - One PHY's ready low for 600 cycles at the start and in mid-traffic
+     - test_tx_slip (all five tests)
+   * - Each reset alone in mid-traffic, access after each reset, random
+       start state
+     - test_tx_resets (all four tests; RandomInitialState runs again from
+       random two-state values in ``build/test/tx_random_start``)
+   * - Registers, PSLVERR cases, drain, W1C, clear on read, header values
+     - test_tx_registers (all six tests)
+   * - Loopback into the receiver: 4 x 200G, a mix filling all 32 lanes, and a
+       start with staggered PHY readies
+     - loopback/test_loopback.bonded_4x200g, mixed_groups,
+       staggered_phy_ready
+   * - Latency of every block at most 32 cycles with ready and valid high
+     - test_tx_latency (all four tests)
+
+The transmitter's review cases:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Case
+     - Tests
+   * - TR-1
+     - test_tx_slip.SlipLateStart, SlipLateStartFirstPhy, SlipInTraffic,
+       SlipInTrafficWholePhy, SlipInTrafficFirstPhy,
+       loopback/test_loopback.staggered_phy_ready
+   * - TR-2
+     - test_tx_markers.MarkersM4To7, MarkersM5Bonded, MarkersM254,
+       MarkersM255, and the TR-2 case of the model's own tests
+   * - TR-3
+     - test_tx_reconfig.TxReconfigGroup2
+
+``make formal`` proves at small sizes, with k-induction at depth 2, that the
+transmit gearbox takes its blocks by the rule and is empty at every marker,
+that a watched bit of a taken block lands in its place in the output chunk,
+that the four timers of one PHY stay equal, that a lane skid never overflows
+and runs empty only before the first word of a start, and that a disabled
+slot neither shows ready nor writes its FIFO. Line and branch coverage and
+cover points of the transmitter are not measured yet.

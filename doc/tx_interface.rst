@@ -218,8 +218,10 @@ Latency and slip
 With ``lane_ready_i`` high on every lane and ``blk_valid_i`` high on every
 slot in every cycle, every block is in the lane word that carries its last
 bit at most 32 cycles after it was accepted. The count is from the edge at
-which the block was accepted to the edge at which lane 0 of its PHY takes that
-word.
+which the block was accepted, or from ``S`` for a block accepted before the
+group started, to the edge at which lane 0 of its PHY takes that word. The
+blocks accepted during the start delay wait for ``S`` by design, because they
+fill the FIFOs for the first frame.
 
 Bonded PHYs stay aligned only while lane 0 of every PHY takes words at the
 same rate. For every PHY, the group counts its advances since ``S`` minus

@@ -4,3 +4,4 @@ from .line import LanePlan, LineDriver
 from .predict import Predictor, SlotModel, expected_port_blocks
 from .receiver import IdealReceiver
 from .tx import GroupConfig, TxGroup
+from .tx_framer import BlockStream, StandaloneBench, TxFramerModel
