@@ -206,6 +206,10 @@ module kpf_tx_framer
                     running[slice] |-> (word[slice] == word[home]))
     `KPF_ASSERT_CLK(a_phy_level_equal, clk_i, rst_dp_n,
                     running[slice] |-> (timer_level[slice] == timer_level[home]))
+
+    // The slot counts its own OH blocks, so the timer's MFAS cross-checks it
+    `KPF_ASSERT_CLK(a_oh_mfas_timer, clk_i, rst_dp_n,
+                    take_oh[slice] |-> (oh_blk[slice][OH_MFAS_LSB+:MFAS_W] == word[slice].mfas))
   end
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_check_lane

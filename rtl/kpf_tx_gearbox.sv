@@ -158,6 +158,8 @@ module kpf_tx_gearbox
               (step && word_i.valid && word_i.sof) |-> (take_oh_o && (fill == '0)))
   `KPF_ASSERT(a_hold_fits, (rest >> HOLD_W) == '0)
   `KPF_ASSERT(a_hold_clean_above_fill, (hold_q >> hold_fill_q) == '0)
+  `KPF_ASSERT(a_chunk_clean_above_payload,
+              (chunk_q.data >> (ROW_BITS * int'(chunk_q.word.payload))) == '0)
   `KPF_COVER(c_fill_full, step && (fill == FILL_W'(HOLD_W)))
   `KPF_COVER(c_oh_short_word, take_oh_o && (word_i.payload < PAY_W'(SYMS_PER_WORD)))
   `KPF_COVER(c_take_before_marker,
