@@ -484,6 +484,8 @@ module kpf_tx_csr
   `KPF_ASSERT(a_penable_after_setup, (psel_i && !penable_i) |=> (!psel_i || penable_i))
   `KPF_ASSERT(a_one_wait_state, (first_access && out_of_reset_q) |=> (pready_o || !psel_i))
   `KPF_ASSERT(a_stable_address, (psel_i && penable_i && access_q) |-> $stable(paddr_i))
-  `KPF_ASSERT(a_slice_view_lags, slice_enabled == $past(live_en_o))
+  // The past value reaches back into a reset of one cycle, so the check
+  // waits for the cycle after the first edge out of reset.
+  `KPF_ASSERT(a_slice_view_lags, out_of_reset_q |-> (slice_enabled == $past(live_en_o)))
 
 endmodule
