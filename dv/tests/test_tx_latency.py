@@ -1,5 +1,6 @@
 import pyuvm
 
+from kpf_model.tx_framer import FIFO_DEPTH
 from kpf_tx_env.base_test import TxBaseTest, group, period_cycles
 
 BOUND = 32
@@ -8,9 +9,9 @@ BOUND = 32
 class Latency(TxBaseTest):
     """Every block from its acceptance to the edge at which lane 0 takes the word with its last bit.
 
-    Ready and valid are high throughout. The bound holds for the blocks
-    accepted at or after the start edge S, and those accepted before it
-    wait for the start, so they are logged apart.
+    Ready and valid are high throughout. A block accepted before the start
+    edge S counts from S. Both kinds are held to the same bound and logged
+    apart.
     """
 
     configs = ()
@@ -27,12 +28,16 @@ class Latency(TxBaseTest):
         await self.cycles(self.frames * longest)
         for cfg in configs:
             low, high, count = self.latency_range(cfg)
-            early = [entry for entry in self.run_of(cfg).latencies if entry[2] < self.run_of(cfg).start]
+            early_low, early_high, early_count = self.latency_range(cfg, before_start=True)
             self.logger.info(f"group {cfg.index}: latency {low} to {high} cycles over {count} blocks accepted "
-                             f"from S on, {len(early)} blocks accepted before S waited "
-                             f"{min(e[3] for e in early)} to {max(e[3] for e in early)} cycles")
+                             f"from S on, {early_low} to {early_high} cycles from S over {early_count} blocks "
+                             f"accepted before S")
             self.check(count >= self.frames * 150 * cfg.instances, f"group {cfg.index}: only {count} blocks measured")
+            self.check(early_count >= FIFO_DEPTH * cfg.instances,
+                       f"group {cfg.index}: only {early_count} blocks accepted before S")
             self.check(high is not None and high <= BOUND, f"group {cfg.index}: latency up to {high} cycles")
+            self.check(early_high is not None and early_high <= BOUND,
+                       f"group {cfg.index}: blocks accepted before S wait up to {early_high} cycles from S")
         await self.finish(configs)
 
 

@@ -4,20 +4,17 @@ from dataclasses import dataclass
 import cocotb
 import numpy as np
 import pyuvm
-from cocotb.simtime import get_sim_time
-from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb.triggers import FallingEdge, RisingEdge
 
-from kpf_env.signals import CLOCK_PERIOD_PS, read_packed, timebase
+from kpf_env.signals import read_packed, timebase
 from kpf_model.format import BLOCK_BITS, BLOCK_MASK, marker, oh_block, symbols
 from kpf_tx_env.base_test import TxBaseTest
 from kpf_tx_env.stimulus import GapValid, PhyReady, phy_lanes
 from test_tx_registers import (
     DRAIN_CYCLES,
-    EDGE_GUARD_PS,
     SLOTS,
     START_DELAY,
     TxGroupConfig,
-    rising_edge_after,
     tx_address,
     tx_grp_cfg,
 )
@@ -511,40 +508,6 @@ class TxLockstepBench(StreamChecks, TxBaseTest):
                 await self.read_counter(name, slot)
                 seen = self.counter_sums[(name, slot)]
                 self.check(seen == expected, f"{context}: {name}[{slot}] reads add up to {seen}, expected {expected}")
-
-    # RESETS
-    async def drive_reset(self, name, level):
-        """Change a reset input at a random phase and return the first rising edge that samples the new level.
-
-        The lock step drives the resets at falling edges. A change after the
-        falling edge is announced to the lock step before that edge, with
-        its pin already marked as driven, so the model and the design see
-        the level from the same rising edge.
-        """
-        dut = self.env.dut
-        lockstep = self.env.lockstep
-        attribute = {"rst_ni": "rst_n", "preset_ni": "preset_n"}[name]
-        half = CLOCK_PERIOD_PS // 2
-        guard = EDGE_GUARD_PS
-        await FallingEdge(dut.clk_i)
-        before_fall = self.rng.random() < 0.5
-        if before_fall:
-            offset = self.rng.randint(half + 2 * guard, 2 * half - guard)
-        else:
-            offset = self.rng.randint(2 * half + guard, 3 * half - guard)
-        await Timer(half + guard, "ps")
-        if before_fall:
-            await Timer(offset - half - guard, "ps")
-            getattr(dut, name).value = level
-            setattr(lockstep, attribute, level)
-        else:
-            setattr(lockstep, attribute, level)
-            lockstep.driven[name] = level
-            await Timer(offset - half - guard, "ps")
-            getattr(dut, name).value = level
-        edge = rising_edge_after(get_sim_time("ps"))
-        self.logger.info(f"{name} driven to {level} at {offset} ps after a falling edge, first sampled at edge {edge}")
-        return edge
 
 
 # RECONFIGURATION

@@ -3,7 +3,8 @@ import math
 import cocotb
 import pyuvm
 
-from kpf_env.signals import timebase
+from kpf_env.signals import CLOCK_PERIOD_PS, timebase
+from kpf_tx_env.lockstep import EDGE_GUARD_PS, HALF_PERIOD_PS
 from kpf_tx_env.stimulus import GapValid, PhyReady, phy_lanes
 from test_tx_reconfig import ENABLE_DELAY, GroupRun, TxLockstepBench, lane_bits
 from test_tx_registers import GROUPS, SLOTS, TX_REGISTERS, TxGroupConfig, tx_all_registers, tx_rw_registers
@@ -31,6 +32,17 @@ class TxResetBench(TxLockstepBench):
         for group, config in SETUPS.items():
             runs[group] = await self.start_group(group, config)
         return runs
+
+    async def drive_reset(self, name, level):
+        """Change a reset input at a random phase, as early as the lock step allows, and return its first sampling edge."""
+        guard = EDGE_GUARD_PS
+        while True:
+            lead = self.rng.randint(guard, CLOCK_PERIOD_PS - guard)
+            if abs(lead - HALF_PERIOD_PS) > guard:
+                break
+        edge = await self.env.drive_reset(name, level, lead_ps=lead)
+        self.logger.info(f"{name} driven to {level} {lead} ps before edge {edge}, the first to sample it")
+        return edge
 
     def check_accepted_gap(self, first, last, context):
         for slot in range(SLOTS):
@@ -130,7 +142,7 @@ class TxDataResetMidTraffic(TxResetBench):
             self.check_quiet(ALL_LANE_BITS, 0, first_low + 2, first_word - 1, context)
             self.check_accepted_gap(first_low + 2, data_enable + 1, context)
             for slot in range(SLOTS):
-                edge = self.first_acceptance(slot, first_high)
+                edge = self.first_acceptance(slot, first_low + 2)
                 valid = self.recorder.blk_valid.get(data_enable + 2, 0) >> slot & 1
                 self.check(edge == data_enable + 2 or not valid and edge is not None and edge > data_enable + 2,
                            f"slot {slot}: first block after {context} accepted at edge {edge}, the first edge "
@@ -141,17 +153,13 @@ class TxDataResetMidTraffic(TxResetBench):
             for run in segment.values():
                 self.check_run(run)
 
-        # Counters take no events while the reset is in force. The last edge
-        # whose takes are still counted before a pulse is not given, so one
-        # edge within four of the first low sample must explain every slot.
+        # counters hold the takes up to the edge before the first low sample
         for number, (first_low, _) in enumerate(pulses):
-            predictions = {slot: self.prediction_of(segments[number], slot) for slot in range(SLOTS)}
-            cutoffs = [cutoff for cutoff in range(first_low - 4, first_low + 2)
-                       if all(predictions[slot].counts(0, cutoff) == in_reset[number][slot] for slot in range(SLOTS))]
-            self.logger.info(f"counters before rst_ni pulse {number} match the takes up to edges {cutoffs}, "
-                             f"first low sample at edge {first_low}")
-            self.check(bool(cutoffs), f"counters read {in_reset[number]} in rst_ni pulse {number}, no cut-off edge "
-                                      f"near {first_low} explains them")
+            for slot in range(SLOTS):
+                expected = self.prediction_of(segments[number], slot).counts(0, first_low - 1)
+                self.check(in_reset[number][slot] == expected,
+                           f"slot {slot}: counters read {in_reset[number][slot]} in rst_ni pulse {number}, {expected} "
+                           f"taken up to edge {first_low - 1}, the first low sample at edge {first_low}")
         for slot in range(SLOTS):
             expected = self.prediction_of(segments[-1], slot).counts(0, math.inf)
             self.check(final[slot] == expected, f"slot {slot}: counters read {final[slot]} after the last run, "
@@ -178,9 +186,9 @@ class TxRegisterResetMidTraffic(TxResetBench):
     """preset_ni alone, twice, at random phases under traffic on every slice.
 
     The first time a read starts while the input is low and waits. The
-    second time a read is set up at the third edge after the release. The
-    groups run on from their FIFOs, send replacement blocks once these are
-    empty, and stop at the fourth edge that samples the input high.
+    second time a read is set up at the third edge after the release. Every
+    group stops at the edge after the first low sample, and none of its
+    takes from the first low sample on is counted.
     """
 
     seed = 8302
@@ -188,10 +196,7 @@ class TxRegisterResetMidTraffic(TxResetBench):
     async def register_reset(self, runs, late_read):
         first_low = await self.drive_reset("preset_ni", 0)
         for run in runs.values():
-            # Whether ready falls in the cycle after the first low sample or
-            # the one after that is left open, so that cycle is not compared.
-            run.end(first_low, None)
-            run.unchecked_ready.add(first_low + 1)
+            run.end(first_low + 1, first_low + 1)
         low = self.rng.randint(10, 24)
         if late_read:
             await self.until_cycle(first_low + low)
@@ -212,8 +217,6 @@ class TxRegisterResetMidTraffic(TxResetBench):
                        f"edge {first_low} to {first_high}")
         self.check(not read.slverr and read.rdata == 0, f"IRQ_ENABLE reads 0x{read.rdata:08x}, pslverr "
                                                          f"{int(read.slverr)}, after preset_ni")
-        for run in runs.values():
-            run.stop = first_high + 3
         draining = await self.read("DRAINING")
         self.check(draining == 0xFF, f"DRAINING reads 0x{draining:02x} after preset_ni")
         values = {key: await self.read(*key) for key in tx_all_registers()}
@@ -238,31 +241,19 @@ class TxRegisterResetMidTraffic(TxResetBench):
             await self.cycles(self.rng.randint(700, 1100))
             first_low, first_high, values = await self.register_reset(runs, late_read)
             context = f"preset_ni pulse {number}"
-            stop = first_high + 3
+            stop = first_low + 1
             self.check_quiet(0, 0xFF, first_low + 2, timebase_cycle(), context)
             self.check_quiet(ALL_LANE_BITS, 0, stop + 2, timebase_cycle(), context)
             self.check_accepted_gap(first_low + 2, timebase_cycle(), context)
 
-            # the groups send their FIFOs, then replacement blocks
+            # cleared counters, and no event of the stop
             for run in runs.values():
-                predictions = self.check_run(run)
-                for slot, prediction in predictions.items():
-                    kinds = "".join(kind[0] for edge, kind in prediction.takes if edge > first_low + 1 and kind != "oh")
-                    self.check(kinds.endswith("r") and "rc" not in kinds,
-                               f"{run.name()} slot {slot}: payload taken after preset_ni as client (c) and "
-                               f"replacement (r) blocks: {kinds}")
-
-                    # counters from the release on
+                for slot in self.check_run(run):
                     counted = tuple(values[(name, slot)] + value
                                     for name, value in zip(COUNTERS, await self.read_counters_of(slot)))
-                    low = prediction.counts(first_high + 3, stop)
-                    high = prediction.counts(first_high, stop)
-                    self.check(all(a <= b <= c for a, b, c in zip(low, counted, high)),
-                               f"slot {slot}: counters read {counted} after {context}, {low} to {high} taken "
-                               f"from the release to the stop")
+                    self.check(counted == (0, 0, 0), f"slot {slot}: counters read {counted} after {context}")
             status = await self.read("IRQ_STATUS")
-            self.logger.info(f"IRQ_STATUS reads 0x{status:08x} after {context}")
-            self.check(status & ~0xFF == 0, f"IRQ_STATUS reads 0x{status:08x} after {context}")
+            self.check(status == 0, f"IRQ_STATUS reads 0x{status:08x} after {context}")
             await self.expect_write("IRQ_STATUS", 0xFF, context="W1C")
 
             # groups come up again
@@ -313,7 +304,7 @@ class TxShortResetPulses(TxResetBench):
         await self.cycles(self.rng.randint(600, 900))
         self.check_quiet(ALL_LANE_BITS, 0xFF, first_low + 2, data_enable + 1, "short rst_ni pulse")
         for slot in range(SLOTS):
-            edge = self.first_acceptance(slot, first_high)
+            edge = self.first_acceptance(slot, first_low + 2)
             valid = self.recorder.blk_valid.get(data_enable + 2, 0) >> slot & 1
             self.check(edge == data_enable + 2 or not valid and edge is not None and edge > data_enable + 2,
                        f"slot {slot}: first block after the short rst_ni pulse accepted at edge {edge}, the first "
@@ -323,8 +314,7 @@ class TxShortResetPulses(TxResetBench):
         first_low = await self.drive_reset("preset_ni", 0)
         first_high = await self.drive_reset("preset_ni", 1)
         for run in restarted.values():
-            run.end(first_low, first_high + 3)
-            run.unchecked_ready.add(first_low + 1)
+            run.end(first_low + 1, first_low + 1)
         await self.until_cycle(first_high + 2)
         read = await self.access("GRP_CFG", index=0)
         self.check(read.setup_cycle == first_high + 3 and read.wait_states == 1 and read.rdata == 0,
@@ -333,7 +323,7 @@ class TxShortResetPulses(TxResetBench):
         await self.drained()
         await self.cycles(8)
         self.check_quiet(0, 0xFF, first_low + 2, timebase_cycle(), "short preset_ni pulse")
-        self.check_quiet(ALL_LANE_BITS, 0, first_high + 5, timebase_cycle(), "short preset_ni pulse")
+        self.check_quiet(ALL_LANE_BITS, 0, first_low + 3, timebase_cycle(), "short preset_ni pulse")
         for segment in (runs, restarted):
             for run in segment.values():
                 self.check_run(run)

@@ -174,13 +174,14 @@ class TxBaseTest(pyuvm.uvm_test):
         self.check(fewest <= reads <= most, f"{name}[{index}] read {reads} in all, the model counted {expected}")
 
     # LATENCY
-    def latency_range(self, cfg, after_start=True):
+    def latency_range(self, cfg, before_start=False):
+        """(lowest, highest, count) of the latencies of the blocks accepted from S on, or before S."""
         values = []
         for run in self.model.all_runs():
             if run.cfg.index != cfg.index:
                 continue
             values += [latency for _, _, accepted, latency in run.latencies
-                       if not after_start or accepted >= run.start]
+                       if (accepted < run.start) == before_start]
         return (min(values), max(values), len(values)) if values else (None, None, 0)
 
     def transfer_name(self, transfer):

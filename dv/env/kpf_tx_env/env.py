@@ -1,13 +1,14 @@
 import cocotb
 import pyuvm
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, Timer
+from cocotb.simtime import get_sim_time
+from cocotb.triggers import ClockCycles, Timer
 
 from kpf_env.apb import ApbAgent
 from kpf_env.signals import CLOCK_PERIOD_PS, timebase
 from kpf_env.watchdog import CycleWatchdog
 
-from .lockstep import LockStep
+from .lockstep import HALF_PERIOD_PS, LockStep
 
 
 class TxEnv(pyuvm.uvm_env):
@@ -40,22 +41,34 @@ class TxEnv(pyuvm.uvm_env):
         self.clock.start(start_high=False)
         self.lockstep.start(model)
         await ClockCycles(dut.clk_i, cycles)
-        await FallingEdge(dut.clk_i)
-        self.lockstep.rst_n = 1
-        self.lockstep.preset_n = 1
-        await ClockCycles(dut.clk_i, 4)
+        released = timebase().cycle() + 1
+        for name in ("rst_ni", "preset_ni"):
+            self.lockstep.change_reset(name, 1, released)
+        await ClockCycles(dut.clk_i, 5)
+
+    async def drive_reset(self, name, level, lead_ps=HALF_PERIOD_PS, edge=None):
+        """Change rst_ni or preset_ni lead_ps before a rising edge and return that edge, the first to sample it.
+
+        Without an edge the change comes as early as the lock step allows.
+        The call returns once the input has changed.
+        """
+        lockstep = self.lockstep
+        if edge is None:
+            edge = lockstep.earliest_reset_edge(name, lead_ps)
+        lockstep.change_reset(name, level, edge, lead_ps)
+        change = edge * CLOCK_PERIOD_PS + HALF_PERIOD_PS - lead_ps
+        await Timer(change - get_sim_time("ps"), "ps")
+        return edge
 
     async def pulse(self, rst=False, preset=False, cycles=4):
-        """Hold rst_ni, preset_ni or both low for `cycles` edges, from the next falling edge."""
-        await FallingEdge(self.dut.clk_i)
-        if rst:
-            self.lockstep.rst_n = 0
-        if preset:
-            self.lockstep.preset_n = 0
-        await ClockCycles(self.dut.clk_i, cycles)
-        await FallingEdge(self.dut.clk_i)
-        self.lockstep.rst_n = 1
-        self.lockstep.preset_n = 1
+        """Hold rst_ni, preset_ni or both low for `cycles` edges, from the earliest edge, and return that edge."""
+        names = [name for name, chosen in (("rst_ni", rst), ("preset_ni", preset)) if chosen]
+        first = max(self.lockstep.earliest_reset_edge(name) for name in names)
+        for name in names:
+            self.lockstep.change_reset(name, 0, first)
+            self.lockstep.change_reset(name, 1, first + cycles)
+        await ClockCycles(self.dut.clk_i, first + cycles + 1 - timebase().cycle())
+        return first
 
     async def cycles(self, count):
         await ClockCycles(self.dut.clk_i, count)

@@ -1,9 +1,9 @@
 import cocotb
 import pyuvm
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, Timer
 
 from kpf_env.report import ErrorLog
-from kpf_env.signals import read_packed, timebase
+from kpf_env.signals import CLOCK_PERIOD_PS, read_packed, timebase
 from kpf_model.format import BLOCK_BITS
 from kpf_model.tx_framer import ADDRESS_MAP, LANES, SLOTS, ApbSample
 
@@ -11,6 +11,9 @@ from .stimulus import AllReady, AlwaysValid
 
 LANE_MASK = (1 << 60) - 1
 JUNK = int("A5" * 33, 16) & ((1 << BLOCK_BITS) - 1)
+HALF_PERIOD_PS = CLOCK_PERIOD_PS // 2
+EDGE_GUARD_PS = 40                   # closest a reset change may come to a rising edge
+RESETS = ("rst_ni", "preset_ni")
 
 
 class LockStep(pyuvm.uvm_component):
@@ -27,8 +30,8 @@ class LockStep(pyuvm.uvm_component):
         self.model = None
         self.valid = [AlwaysValid() for _ in range(SLOTS)]
         self.ready = AllReady()
-        self.rst_n = 0
-        self.preset_n = 0
+        self.levels = dict.fromkeys(RESETS, 0)     # reset levels sampled at the coming rising edge
+        self.reset_plan = []             # [edge, name, level, lead in ps, pin driven] not yet sampled
         self.hooks = []                  # called with the cycle number before the inputs are driven
         self.transfers = []              # APB transfers the model checked
         self.cycles = 0
@@ -41,6 +44,43 @@ class LockStep(pyuvm.uvm_component):
     def start(self, model):
         self.model = model
         self.task = cocotb.start_soon(self.run())
+
+    def change_reset(self, name, level, edge, lead_ps=HALF_PERIOD_PS):
+        """Set rst_ni or preset_ni to level lead_ps before rising edge `edge`, the first edge to sample it."""
+        if name not in RESETS:
+            raise ValueError(f"{name} is not a reset input")
+        if not EDGE_GUARD_PS <= lead_ps <= CLOCK_PERIOD_PS - EDGE_GUARD_PS:
+            raise ValueError(f"a lead of {lead_ps} ps is within {EDGE_GUARD_PS} ps of a rising edge")
+        earliest = self.earliest_reset_edge(name, lead_ps)
+        if edge < earliest:
+            raise ValueError(f"{name} can change {lead_ps} ps before edge {earliest} at the earliest, not {edge}")
+        self.reset_plan.append([edge, name, level, lead_ps, False])
+
+    def earliest_reset_edge(self, name, lead_ps=HALF_PERIOD_PS):
+        """First edge for which a reset change with this lead can still be planned, after those already planned."""
+        edge = timebase().cycle() + (1 if lead_ps <= HALF_PERIOD_PS else 2)
+        planned = [change[0] for change in self.reset_plan if change[1] == name]
+        return max([edge] + [last + 1 for last in planned])
+
+    def apply_resets(self, t):
+        # A change that falls before the next falling edge is driven now
+        # after its delay, and the model takes the level from its edge on.
+        for change in self.reset_plan:
+            edge, name, level, lead, driven = change
+            delay = (edge - t) * CLOCK_PERIOD_PS + HALF_PERIOD_PS - lead
+            if not driven and delay < CLOCK_PERIOD_PS:
+                if delay < 0:
+                    self.errors(f"cycle {t}: the change of {name} for edge {edge} came too late to drive")
+                cocotb.start_soon(self.set_pin(name, level, max(delay, 0)))
+                change[4] = True
+            if edge == t:
+                self.levels[name] = level
+        self.reset_plan = [change for change in self.reset_plan if change[0] > t]
+
+    async def set_pin(self, name, level, delay):
+        if delay:
+            await Timer(delay, "ps")
+        getattr(self.dut, name).value = level
 
     def drive(self, handle, name, value):
         if self.driven.get(name) != value:
@@ -119,10 +159,9 @@ class LockStep(pyuvm.uvm_component):
             self.drive(data_handle, "data", data)
             self.drive(valid_handle, "valid", valid)
             self.drive(lane_ready_handle, "lane_ready", lane_ready)
-            self.drive(dut.rst_ni, "rst_ni", self.rst_n)
-            self.drive(dut.preset_ni, "preset_ni", self.preset_n)
+            self.apply_resets(t)
 
-            result = model.edge(valid, lane_ready, sample, self.rst_n, self.preset_n)
+            result = model.edge(valid, lane_ready, sample, self.levels["rst_ni"], self.levels["preset_ni"])
             if result is not None:
                 self.transfers.append(result)
                 for message in result.errors:

@@ -17,7 +17,6 @@ FIFO_DEPTH = 4
 SLIP_LIMIT = 256
 DRAIN_CYCLES = 256
 REGISTER_LAG = 3                 # edges a counter or status may trail a data path event
-PRESET_STOP_EDGE = 4             # data path enables fall at the fourth edge sampled high
 
 # SIZES
 SLOTS = 8
@@ -243,7 +242,7 @@ class GroupRun:
                 phy.slots.append(slot)
                 self.slots.append(slot)
         self.slot_mask = sum(1 << slot.index for slot in self.slots)
-        self.latencies = []          # (slot, stream index, accept edge, latency)
+        self.latencies = []          # (slot, stream index, accept edge, latency from the later of acceptance and S)
 
     def first_word(self, frame, position):
         return (frame * self.period + 12 + (257 * position) // 40) // WORD_SYMBOLS
@@ -272,14 +271,10 @@ class TxFramerModel:
       checked against the range this allows.
     - A drain lasts from the edge of the disabling write to 256 edges later,
       so DRAINING reads high in cycles E + 1 to E + 256.
-    - The block flag of a reset input hides the data path events at the
-      edges after the first low sample up to the third high sample. Events
-      at the three edges up to the first low sample, and at the three high
-      samples, may or may not reach the registers.
-    - An internal reset asserts at the edge after the first low sample, also
-      when the input is high again there. The register reset then clears
-      GRP_CFG and irq_o, so blk_ready_o and irq_o are low from the cycle
-      after that edge.
+    - With L the first edge that samples a reset input low, the registers
+      take the data path events up to edge L - 1 and none from L until the
+      block flag clears at the third high sample. An internal reset asserts
+      at edge L + 1, also when the input is high again there.
     """
 
     def __init__(self, streams=None, seed=0, record=False):
@@ -291,7 +286,7 @@ class TxFramerModel:
         self.runs = [None] * 8       # data path run per group
         self.ended = []              # finished runs, for latency and records
         self.ready = 0
-        self.events = []             # (edge, name, index, sure or maybe) of data path events, when recorded
+        self.events = []             # (edge, name, index) of counted data path events, when recorded
 
         # registers
         self.grp_cfg = [0] * 8
@@ -303,17 +298,14 @@ class TxFramerModel:
         self.pending_runs = []       # (edge, group, action, config)
 
         # register views with their lag
-        self.sure_ring = deque([[0] * COUNTER_COUNT for _ in range(4)], maxlen=4)
-        self.maybe_ring = deque([[0] * COUNTER_COUNT for _ in range(4)], maxlen=4)
-        self.irq_sure_ring = deque([0] * 4, maxlen=4)
-        self.irq_all_ring = deque([0] * 4, maxlen=4)
+        self.event_ring = deque([[0] * COUNTER_COUNT for _ in range(4)], maxlen=4)
+        self.irq_ring = deque([0] * 4, maxlen=4)
         self.w1c_ring = deque([0] * 4, maxlen=4)
-        self.totals = [0] * COUNTER_COUNT            # sure events
-        self.totals_all = [0] * COUNTER_COUNT        # sure and maybe events
-        self.base_sure = [0] * COUNTER_COUNT
-        self.base_all = [0] * COUNTER_COUNT
+        self.totals = [0] * COUNTER_COUNT
+        self.base_sure = [0] * COUNTER_COUNT          # totals at the last register reset, for the low bound
+        self.base_all = [0] * COUNTER_COUNT           # the same, for the high bound
         self.reads = [0] * COUNTER_COUNT             # read since the last register reset
-        self.event_status = "sure"
+        self.counting = True
         self.irq_certain = 0
         self.irq_possible = 0
         self.irq_now = (0, 0)        # irq_o must and may be high in the current cycle
@@ -500,28 +492,17 @@ class TxFramerModel:
             self.invalidate(phy, frame, 0)
 
     def event(self, edge, counter, index, irq_bit=None):
-        status = self.event_status
-        if status == "blind":
+        if not self.counting:
             return
-        if status == "sure":
-            self.edge_sure[counter + index] += 1
-            if irq_bit is not None:
-                self.edge_irq_sure |= 1 << irq_bit
-        else:
-            self.edge_maybe[counter + index] += 1
+        self.edge_events[counter + index] += 1
         if irq_bit is not None:
-            self.edge_irq_all |= 1 << irq_bit
+            self.edge_irq |= 1 << irq_bit
         if self.record:
-            self.events.append((edge, COUNTERS[counter // 8], index, status))
+            self.events.append((edge, COUNTERS[counter // 8], index))
 
-    def status_of_edge(self, rst_n, preset_n):
-        # A block flag hides the events of its domain. Those at the three
-        # edges that sample the input high before the flag clears may reach
-        # the registers after it.
-        flags = [level for flag, level in ((self.rst_flag, rst_n), (self.preset_flag, preset_n)) if flag]
-        if not flags:
-            return "sure"
-        return "maybe" if all(flags) else "blind"
+    def counts_events(self, rst_n, preset_n):
+        # none from the first low sample until the block flag clears
+        return not (self.rst_flag or self.preset_flag or not rst_n or not preset_n)
 
     def run_edge(self, run, edge, lane_ready):
         group = run.cfg.index
@@ -554,7 +535,7 @@ class TxFramerModel:
                 pending = phy.pending
                 while pending and pending[0][0] == phy.taken:
                     _, accepted, slot, index = pending.popleft()
-                    run.latencies.append((slot, index, accepted, edge - accepted))
+                    run.latencies.append((slot, index, accepted, edge - max(accepted, run.start)))
                 phy.taken += 1
                 phy.c = c + reach - 1
             else:
@@ -598,11 +579,9 @@ class TxFramerModel:
         is low. Returns the APB transfer completed at this edge, if any.
         """
         t = self.cycle
-        self.edge_sure = [0] * COUNTER_COUNT
-        self.edge_maybe = [0] * COUNTER_COUNT
-        self.edge_irq_sure = 0
-        self.edge_irq_all = 0
-        self.event_status = self.status_of_edge(rst_n, preset_n)
+        self.edge_events = [0] * COUNTER_COUNT
+        self.edge_irq = 0
+        self.counting = self.counts_events(rst_n, preset_n)
         self.pending_refill = []
         ready = self.ready
         self.irq_enable_before = self.irq_enable
@@ -674,8 +653,6 @@ class TxFramerModel:
         # rst_ni
         if not rst_n:
             if not self.rst_low:
-                if not self.rst_flag and not self.preset_flag:
-                    self.events_unsure()
                 self.rst_flag = True
                 self.rst_assert_due = not self.rst_internal
                 self.pending_runs = [item for item in self.pending_runs if item[2] != "start"]
@@ -696,10 +673,12 @@ class TxFramerModel:
         # preset_ni
         if not preset_n:
             if not self.preset_low:
-                if not self.rst_flag and not self.preset_flag:
-                    self.events_unsure()
                 self.preset_flag = True
                 self.preset_assert_due = not self.preset_internal
+                self.pending_runs = []
+                for run in self.runs:
+                    if run is not None and (run.edq is None or run.edq > t + 1):
+                        run.edq = t + 1
             self.preset_low = True
             self.preset_high_edges = 0
         elif self.preset_low or self.preset_high_edges:
@@ -710,11 +689,7 @@ class TxFramerModel:
                 self.drain_end = [t + DRAIN_CYCLES] * 8
             elif self.preset_high_edges == 3:
                 self.preset_flag = False
-            elif self.preset_high_edges == PRESET_STOP_EDGE:
                 self.preset_high_edges = 0
-                for run in self.runs:
-                    if run is not None and run.edq is None:
-                        run.edq = t
 
     def clear_registers(self):
         self.grp_cfg = [0] * 8
@@ -723,51 +698,32 @@ class TxFramerModel:
         self.slot_diag = [0] * SLOTS
         self.irq_certain = self.irq_possible = 0
         self.base_sure = list(self.totals)
-        self.base_all = list(self.totals_all)
+        self.base_all = list(self.totals)
         self.reads = [0] * COUNTER_COUNT
-        for ring in (self.irq_sure_ring, self.irq_all_ring):
-            for back in range(len(ring)):
-                ring[back] = 0
+        for back in range(len(self.irq_ring)):
+            self.irq_ring[back] = 0
 
     # REGISTER SIDE
     def register_edge(self, t):
         # irq_o of the next cycle follows status and enable of this one
         enable = self.irq_enable_before
         self.irq_now = (bool(self.irq_certain & enable), bool(self.irq_possible & enable))
-        self.sure_ring.append(self.edge_sure)
-        self.maybe_ring.append(self.edge_maybe)
-        for number, count in enumerate(self.edge_sure):
+        self.event_ring.append(self.edge_events)
+        for number, count in enumerate(self.edge_events):
             if count:
                 self.totals[number] += count
-                self.totals_all[number] += count
-        for number, count in enumerate(self.edge_maybe):
-            if count:
-                self.totals_all[number] += count
-        self.irq_sure_ring.append(self.edge_irq_sure)
-        self.irq_all_ring.append(self.edge_irq_all)
+        self.irq_ring.append(self.edge_irq)
         w1c = self.w1c_now
         self.w1c_ring.append(w1c)
         self.w1c_now = 0
         # index -1 of the rings is edge t, -4 is edge t - 3
-        possible = self.irq_all_ring
+        possible = self.irq_ring
         recent = possible[-4] | possible[-3] | possible[-2] | possible[-1]
         self.irq_possible = (self.irq_possible & ~w1c) | (w1c & recent) | possible[-1]
         cleared_since = self.w1c_ring[-3] | self.w1c_ring[-2] | w1c
-        self.irq_certain = (self.irq_certain & ~w1c) | (self.irq_sure_ring[-4] & ~cleared_since)
+        self.irq_certain = (self.irq_certain & ~w1c) | (self.irq_ring[-4] & ~cleared_since)
         if self.preset_internal:
             self.irq_certain = self.irq_possible = 0
-
-    def events_unsure(self):
-        # a block flag was set at this edge, so the events of the last three
-        # edges may never reach the registers
-        for back in (-1, -2, -3):
-            sure, maybe = self.sure_ring[back], self.maybe_ring[back]
-            for number, count in enumerate(sure):
-                if count:
-                    maybe[number] += count
-                    self.totals[number] -= count
-                    sure[number] = 0
-            self.irq_sure_ring[back] = 0
 
     def snapshot(self):
         running = slip = 0
@@ -883,11 +839,11 @@ class TxFramerModel:
         return self.read_counter(COUNTER_ID[name] + index)
 
     def read_counter(self, number):
-        # Sure events at edges up to t - 4 are in the value and no event at
-        # edge t is. The rings hold edges t - 4 to t - 1 here.
-        recent = sum(events[number] for events in list(self.sure_ring)[-REGISTER_LAG:])
+        # Events at edges up to t - 4 are in the value and no event at edge t
+        # is. The ring holds edges t - 4 to t - 1 here.
+        recent = sum(events[number] for events in list(self.event_ring)[-REGISTER_LAG:])
         low = self.totals[number] - recent - self.base_sure[number] - self.reads[number]
-        high = self.totals_all[number] - self.base_all[number] - self.reads[number]
+        high = self.totals[number] - self.base_all[number] - self.reads[number]
         allowed = {min(value, COUNTER_MAX) for value in range(max(low, 0), max(high, 0) + 1)}
         return ReadExpect([(0, 32, allowed)], counter=(number, low, high))
 
@@ -898,7 +854,7 @@ class TxFramerModel:
         read must lie in the range.
         """
         return (self.reads[number], self.totals[number] - self.base_sure[number],
-                self.totals_all[number] - self.base_all[number])
+                self.totals[number] - self.base_all[number])
 
     # APB
     def apb_edge(self, sample, t):

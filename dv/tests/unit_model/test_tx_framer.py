@@ -307,14 +307,21 @@ def test_start_waits_for_every_lane0():
     assert not model.runs[0].slip
 
 
-def test_latency_bound_after_start():
+def test_latency_bound():
     for cfg in (GroupConfig(0, 0, 1, 0, 4, 1), GroupConfig(0, 1, 2, 0, 4, 1), GroupConfig(0, 3, 1, 0, 4, 1)):
         model, bench = started_bench([cfg])
         run_cycles(bench, 2000)
         run = model.runs[0]
         after = [entry[3] for entry in run.latencies if entry[2] >= run.start]
+        before = [entry for entry in run.latencies if entry[2] < run.start]
         assert len(after) > 1500 * cfg.instances
+        assert len(before) >= 4 * cfg.instances
         assert max(after) <= 32
+
+        # Early blocks count from S. Word w is taken at edge S + 7 + w with ready high throughout.
+        for slot, index, accepted, latency in before:
+            last_word = (12 + (257 * (index + 1) + 256) // 40) // 6
+            assert latency == 7 + last_word <= 32
 
 
 def test_ready_low_keeps_words_in_order():
