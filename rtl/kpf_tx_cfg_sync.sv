@@ -50,13 +50,37 @@ module kpf_tx_cfg_sync
 
   // CHECKS
   // The slots read the GID through the group copy, which must hold while a
-  // slice stays enabled.
-  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_check
-    logic [GID_W-1:0] gid;
-    assign gid = grp_cfg_q[slice_cfg_q[slice].group].gid;
+  // slice stays enabled. The previous values are kept in flops of their own,
+  // because Verilator takes $past of a signal in a generate loop from the
+  // loop's first copy.
+`ifndef SYNTHESIS
+  logic [NUM_SLICES-1:0][GID_W-1:0] gid;
+  logic [NUM_SLICES-1:0][GID_W-1:0] gid_seen_q;
+  logic [NUM_SLICES-1:0]            enabled_seen_q;
 
-    `KPF_ASSERT(a_gid_stable,
-                (slice_cfg_q[slice].en && $past(slice_cfg_q[slice].en)) |-> $stable(gid))
+  always_comb begin
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      gid[slice] = grp_cfg_q[slice_cfg_q[slice].group].gid;
+    end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gid_seen_q     <= '0;
+      enabled_seen_q <= '0;
+    end else begin
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        gid_seen_q[slice]     <= gid[slice];
+        enabled_seen_q[slice] <= slice_cfg_q[slice].en;
+      end
+    end
+  end
+
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_check
+    `KPF_ASSERT(
+        a_gid_stable,
+        (slice_cfg_q[slice].en && enabled_seen_q[slice]) |-> (gid[slice] == gid_seen_q[slice]))
+  end
+`endif
 
 endmodule
