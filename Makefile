@@ -51,7 +51,7 @@ endef
 RTL_SOURCES := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f)
 VERILATOR_BUILD := $(BUILD)/test-verilator$(if $(LINE_COVERAGE),-coverage)
 
-.PHONY: all lint format-check elab test test-tx test-model test-verilator coverage coverage-check formal synth pnr gate gate-rtl \
+.PHONY: all lint format-check elab test test-tx test-model test-verilator test-verilator-tx coverage coverage-check formal synth pnr gate gate-rtl \
 	mutants clean FORCE
 .DELETE_ON_ERROR:
 
@@ -155,14 +155,42 @@ $(VERILATOR_BUILD)/unit/$(1)/%/results.xml: $(VERILATOR_BUILD)/model/unit/$(1)/$
 endef
 $(foreach unit,$(UNITS),$(eval $(call unit_rules,$(unit))))
 
-coverage:
-	$(MAKE) LINE_COVERAGE=1 test-verilator
-	$(call coverage_report,$(BUILD)/coverage,$$(find $(BUILD)/test-verilator-coverage -name coverage.dat))
+# The transmitter's modules on a model of their own
+test-verilator-tx: $(foreach module,$(TX_MODULES),$(VERILATOR_BUILD)/tx/$(module)/results.xml)
+	@$(PYTHON) tools/test_summary.py --known $(KNOWN_FAILURES) --save $(VERILATOR_BUILD)/summary-tx.txt $^
 
-# Line and branch figures after the exclusions, and the cover points of the test plan
-coverage-check:
-	$(PYTHON) dv/coverage/check.py $(BUILD)/coverage/coverage.info
-	$(PYTHON) dv/coverage/cover_report.py $(BUILD)/test-verilator-coverage
+$(VERILATOR_BUILD)/model/tx/$(TX_TOP): $(RTL_SOURCES)
+	$(call build_verilator,$(TX_LIST),$(TX_TOP),$(@D),$(INCLUDE_DIRS))
+
+$(VERILATOR_BUILD)/tx/%/results.xml: $(VERILATOR_BUILD)/model/tx/$(TX_TOP) FORCE
+	@$(call run_cocotb_verilator,$(VERILATOR_BUILD)/model/tx,$(TX_TOP),$*,$(@D),dv/tests $(DV_PATH),tx/,$(if $(LINE_COVERAGE),kpf_tx_env.cover_hook))
+
+# Each block is reported from its own runs, so that the shared files count
+# only where that block simulates them. The reports are written even when a
+# test fails, so that its holes can be read, and the target still fails.
+COVERAGE_RUNS := $(BUILD)/test-verilator-coverage
+
+coverage:
+	@mkdir -p $(COVERAGE_RUNS) && rm -f $(COVERAGE_RUNS)/tests.failed
+	$(MAKE) -k LINE_COVERAGE=1 test-verilator test-verilator-tx || touch $(COVERAGE_RUNS)/tests.failed
+	$(call coverage_report,$(BUILD)/coverage,$$(find $(COVERAGE_RUNS)/top $(COVERAGE_RUNS)/unit -name coverage.dat))
+	$(call coverage_report,$(BUILD)/coverage-tx,$$(find $(COVERAGE_RUNS)/tx -name coverage.dat))
+	@if [ -e $(COVERAGE_RUNS)/tests.failed ]; then \
+		echo "error: tests failed under Verilator, see $(COVERAGE_RUNS)/summary.txt and summary-tx.txt"; exit 1; fi
+
+# Line and branch figures after the exclusions, and the cover points of the test plan, for each block.
+# Named with coverage, the check waits for it, so that make -j cannot read the data of the last run.
+coverage-check: $(filter coverage,$(MAKECMDGOALS))
+	@status=0; \
+	echo "RECEIVER"; \
+	$(PYTHON) dv/coverage/check.py $(BUILD)/coverage/coverage.info || status=1; \
+	$(PYTHON) dv/coverage/cover_report.py $(COVERAGE_RUNS)/top $(COVERAGE_RUNS)/unit || status=1; \
+	echo "TRANSMITTER"; \
+	$(PYTHON) dv/coverage/check.py $(BUILD)/coverage-tx/coverage.info --list $(TX_LIST) \
+		--exclusions dv/coverage/tx_exclusions.txt || status=1; \
+	$(PYTHON) dv/coverage/cover_report.py $(COVERAGE_RUNS)/tx --block tx \
+		--exclusions dv/coverage/tx_cover_exclusions.txt || status=1; \
+	exit $$status
 
 # PROOFS
 formal:

@@ -536,5 +536,203 @@ transmit gearbox takes its blocks by the rule and is empty at every marker,
 that a watched bit of a taken block lands in its place in the output chunk,
 that the four timers of one PHY stay equal, that a lane skid never overflows
 and runs empty only before the first word of a start, and that a disabled
-slot neither shows ready nor writes its FIFO. Line and branch coverage and
-cover points of the transmitter are not measured yet.
+slot neither shows ready nor writes its FIFO.
+
+Transmitter cover points
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make coverage`` runs every ``test_tx_*`` module under Verilator on a model
+of ``kpf_tx_framer`` alone, with ``kpf_tx_env.cover_hook`` named ahead of
+the module. ``kpf_tx_env.cover_points`` samples at every falling edge and
+keeps the enabled groups from the GRP_CFG writes that complete without
+``pslverr_o``. The position of a replacement block in its frame cannot be
+seen at the ports, so the underrun bins are taken from the event register of
+each slot, ``g_slice[s].u_blk_source.event_q``. A run in which any of the
+eight registers cannot be found fails. ``cover_report.py --block tx`` adds
+up the transmitter's runs alone and fails on a bin never hit or on a cover
+point of the receiver among them. ``dv/coverage/tx_cover_exclusions.txt``
+holds no exclusion.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Cover point
+     - Bins
+     - Sampled from
+   * - kpf_tx.lanes.marker_position
+     - marker starting at symbol 0 to 5 of a word
+     - ``lane_data_o``, the SYNC field found across two successive words
+       of a lane
+   * - kpf_tx.running.kind
+     - 100G, 200G, 400G, 800G
+     - first non-zero word on lane 0 of each enabled group
+   * - kpf_tx.running.nphy
+     - NPHY 1 to 8
+     - first non-zero word on lane 0 of each enabled group
+   * - kpf_tx.running.start
+     - on time (first word 41 cycles after the enabling write), late
+     - ``lane_data_o``
+   * - kpf_tx.slots.underrun
+     - payload block right after the OH block, other payload block, every
+       payload block of a frame
+     - ``event_q`` of each slot
+   * - kpf_tx.lanes.ready_low
+     - low runs of 1 cycle, 2 to 99 cycles, 100 cycles or more
+     - ``lane_ready_i`` of lane 0 of each PHY of an enabled group
+   * - kpf_tx.lanes.ready_mismatch
+     - a lane with ready other than its lane 0
+     - ``lane_ready_i`` of each PHY of a sending group
+   * - kpf_tx.groups.slip_alarm
+     - alarm read
+     - GRP_STATUS and IRQ_STATUS reads
+   * - kpf_tx.irq.cause
+     - underrun, ready mismatch, slip alarm
+     - IRQ_STATUS reads
+   * - kpf_tx.resets.pulse
+     - ``rst_ni`` alone and ``preset_ni`` alone under traffic
+     - ``rst_ni``, ``preset_ni``, traffic meaning a block accepted in the
+       1000 cycles before the reset
+
+Transmitter line and branch coverage
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The target and the way points are counted are those of the receiver. The
+transmitter is measured from its own runs only, so the shared files
+``kpf_pkg.sv``, ``kpf_reset_sync.sv``, ``kpf_csr_cfg.sv`` and
+``kpf_csr_counter.sv`` count in each block with what that block simulates.
+For the transmitter ``check.py`` also reads the file list and fails when a
+source with procedural code or a conditional has no data.
+``kpf_tx_framer.sv`` holds only wiring, so it has no points. The exclusions
+are in ``dv/coverage/tx_exclusions.txt``:
+
+- the constant functions of the OH CRC in ``kpf_tx_oh_build.sv``, which run
+  at elaboration,
+- ``kind_q`` and ``row_pads`` of the shared package, which only the receiver
+  calls,
+- the default arm of the read data case of ``kpf_tx_csr.sv``, which a mapped
+  read never reaches, as in the receiver.
+
+Three modules were written to close holes that the first run left:
+
+- ``test_tx_cov_registers`` reads and writes the upper half of the global
+  page (``0x040`` to ``0x07C``), which no other test touched,
+- ``test_tx_cov_slip`` raises the slip alarm in the timer of slice 4, the
+  home of the second PHY of 2 x 400G, where no other test raised it,
+- ``test_tx_cov_counters`` places GRP_MISMATCH_CNT near the top in the
+  design and in the model, and checks that it holds at ``32'hFFFF_FFFF``
+  and counts again after the read.
+
+Transmitter results
+~~~~~~~~~~~~~~~~~~~
+
+We ran ``make coverage coverage-check`` with seed 1. It runs every module of
+``dv/tests`` and ``dv/unit`` under Verilator, the receiver's top-level
+modules and the twelve ``test_tx_*`` modules with their cover hooks, and
+checks each block on its own. ``make coverage`` stops on the Verilator fault
+described below after it has written both reports, so ``make
+coverage-check`` was run again on the same data. The receiver's figures and
+cover points are unchanged. For the transmitter all 33 bins were hit, and the
+figures below are after the exclusions. The loopback testbench is not run
+under Verilator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines hit
+     - %
+     - Branches hit
+     - %
+   * - ``kpf_csr_cfg.sv``
+     - 55/55
+     - 100.0
+     - 30/30
+     - 100.0
+   * - ``kpf_csr_counter.sv``
+     - 12/12
+     - 100.0
+     - 4/4
+     - 100.0
+   * - ``kpf_pkg.sv``
+     - 8/8
+     - 100.0
+     - 0/0
+     - -
+   * - ``kpf_reset_sync.sv``
+     - 2/2
+     - 100.0
+     - 0/0
+     - -
+   * - ``kpf_tx_blk_source.sv``
+     - 22/22
+     - 100.0
+     - 216/216
+     - 100.0
+   * - ``kpf_tx_cfg_sync.sv``
+     - 14/14
+     - 100.0
+     - 6/6
+     - 100.0
+   * - ``kpf_tx_csr.sv``
+     - 140/140
+     - 100.0
+     - 51/51
+     - 100.0
+   * - ``kpf_tx_fifo.sv``
+     - 44/44
+     - 100.0
+     - 29/29
+     - 100.0
+   * - ``kpf_tx_gearbox.sv``
+     - 53/54
+     - 98.1
+     - 17/17
+     - 100.0
+   * - ``kpf_tx_lane_mux.sv``
+     - 13/13
+     - 100.0
+     - 4/4
+     - 100.0
+   * - ``kpf_tx_marker.sv``
+     - 45/45
+     - 100.0
+     - 1792/1792
+     - 100.0
+   * - ``kpf_tx_oh_build.sv``
+     - 26/26
+     - 100.0
+     - 6/6
+     - 100.0
+   * - ``kpf_tx_pkg.sv``
+     - 10/10
+     - 100.0
+     - 4/4
+     - 100.0
+   * - ``kpf_tx_timer.sv``
+     - 152/152
+     - 100.0
+     - 1403/1408
+     - 99.6
+   * - Total
+     - 596/597
+     - 99.8
+     - 3562/3567
+     - 99.9
+
+The line that stays unhit is the cover statement ``c_take_before_marker`` of
+``kpf_tx_gearbox.sv`` (line 164), which no test aims at. The five branch
+points that stay unhit belong to the timer of slice 0 (lines 294 to 297 and
+the cover ``c_slip_alarm``). Slice 0 can only be the home of a group's first
+PHY, so its slip never moves. They are not excluded, because an exclusion
+names a line and would also take out the points of the other seven slices.
+
+Every one of the 54 transmitter tests passed its own checks and the lock step
+under Verilator, and all 54 pass on the simulator, where the assertions
+hold. Verilator still reports 35 of them as failed, for a failure
+of the assertion ``a_gid_stable`` in ``kpf_tx_cfg_sync.sv`` and nothing else.
+Verilator 5.052 takes ``$past`` of a signal declared in a generate loop from
+the first iteration of the loop, which a small example outside the design
+shows. The assertion therefore fires whenever a slice other than 0 belongs to
+a group whose GID differs from that of slice 0. ``make coverage`` will fail
+until the assertion is written without ``$stable`` on the generate signal.

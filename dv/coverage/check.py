@@ -12,6 +12,8 @@ TARGET = 90.0
 KNOWN_RECORDS = {"TN", "VER", "SF", "FN", "FNDA", "FNF", "FNH", "FNL", "FNA", "DA", "LF", "LH",
                  "BRDA", "BRF", "BRH", "end_of_record"}
 RANGE = re.compile(r"^(\d+)(?:-(\d+))?$")
+COMMENT = re.compile(r"//[^\n]*|/\*.*?\*/", re.S)
+COUNTED = re.compile(r"\b(?:always|always_ff|always_comb|always_latch|initial|final|function|task|if|case)\b|\?")
 
 
 class InputError(Exception):
@@ -94,6 +96,28 @@ def read_info(path):
 def require(current, path, number):
     if current is None:
         raise InputError(f"{path}:{number}: data outside a source file record")
+
+
+def read_list(path):
+    """The SystemVerilog sources a file list names, as paths from the repository root."""
+    if not path.is_file():
+        raise InputError(f"{path}: no such file")
+    sources = []
+    for raw in path.read_text().splitlines():
+        line = raw.split("//")[0].strip()
+        if line.endswith(".sv"):
+            sources.append(normal_path(line))
+    if not sources:
+        raise InputError(f"{path}: names no source")
+    return sources
+
+
+def has_points(source):
+    """Whether a source holds code that Verilator counts, so that it must appear in the data."""
+    path = ROOT / source
+    if not path.is_file():
+        raise InputError(f"{source}: no such file")
+    return bool(COUNTED.search(COMMENT.sub("", path.read_text())))
 
 
 def read_exclusions(path):
@@ -179,6 +203,7 @@ def main():
     parser.add_argument("info", type=Path, help="coverage data in lcov format")
     parser.add_argument("--exclusions", type=Path, default=Path(__file__).with_name("exclusions.txt"))
     parser.add_argument("--prefix", default="rtl/", help="paths of the RTL sources in the data")
+    parser.add_argument("--list", type=Path, help="file list whose every source must be in the data")
     parser.add_argument("--target", type=float, default=TARGET)
     parser.add_argument("--holes", action="store_true", help="list the lines and branches never hit")
     args = parser.parse_args()
@@ -186,8 +211,17 @@ def main():
     try:
         files = read_info(args.info)
         exclusions = read_exclusions(args.exclusions)
+        # A source of plain wiring has nothing to count, and Verilator writes
+        # no record for it. Any other source without a record was not simulated.
+        sources = read_list(args.list) if args.list else []
+        absent = [source for source in sources if source not in files and has_points(source)]
+        wiring = [source for source in sources if source not in files and source not in absent]
     except InputError as error:
         print(f"error: {error}", file=sys.stderr)
+        return 2
+    for source in absent:
+        print(f"error: {args.info} holds no data for {source} of {args.list}", file=sys.stderr)
+    if absent:
         return 2
     rows = measure(files, exclusions, args.prefix)
     if not rows:
@@ -222,6 +256,8 @@ def main():
     branch_figure = percent(*totals["branches"])
     print(f"{'total':<{width}}  {totals['lines'][0]:>5}/{totals['lines'][1]:<5} {line_figure:5.1f}  "
           f"{totals['branches'][0]:>5}/{totals['branches'][1]:<5} {branch_figure:5.1f}  {totals['excluded']:>8}")
+    for source in wiring:
+        print(f"{source} holds no procedural code or conditional, so it has no points")
     print(f"{len(exclusions)} exclusions, target {args.target:.0f} % for lines and for branches")
 
     status = 0

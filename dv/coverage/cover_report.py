@@ -15,7 +15,7 @@ EXCLUSION = re.compile(r"^(\S+)\s+\[([^\]]+)\]\s*(.*)$")
 
 # Lags are set by the stimulus and cannot be seen at the ports, so these
 # bins are hit by the tests that place them exactly, when they pass.
-RESULT_POINTS = {
+RECEIVER_RESULT_POINTS = {
     "kpf.results.lane_lag": {
         "126": ["test_lane_side.LaneLag126", "test_bringup_100g.BringupM4LaneLag126"],
         "128": ["test_lane_side.LaneLag128"],
@@ -27,6 +27,14 @@ RESULT_POINTS = {
         "513": ["test_inst_skew.InstanceLag513"],
         "495 cycles between PHYs with 126 inside": ["test_inst_skew.PhySkew1100ns"],
     },
+}
+
+
+# Cover point names of each block, the bins taken from results, and whether
+# every run of the block samples (the receiver's unit runs do not)
+BLOCKS = {
+    "rx": ("kpf.", RECEIVER_RESULT_POINTS, False),
+    "tx": ("kpf_tx.", {}, True),
 }
 
 
@@ -76,9 +84,9 @@ def passed_tests(paths):
     return passed
 
 
-def result_points(passed):
+def result_points(passed, table):
     points = {}
-    for name, bins in RESULT_POINTS.items():
+    for name, bins in table.items():
         points[name] = {label: sum(test in passed for test in tests) for label, tests in bins.items()}
     return points
 
@@ -103,6 +111,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("folders", nargs="+", type=Path, help="output folders of the regression")
     parser.add_argument("--exclusions", type=Path, default=Path(__file__).with_name("cover_exclusions.txt"))
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="rx", help="block whose cover points are reported")
     parser.add_argument("--bins", action="store_true", help="print the hits of every bin")
     args = parser.parse_args()
 
@@ -113,8 +122,15 @@ def main():
             raise InputError(f"no {SAMPLED_NAME} under {', '.join(map(str, args.folders))}")
         if not results_files:
             raise InputError(f"no {RESULTS_NAME} under {', '.join(map(str, args.folders))}")
+        prefix, table, every_run = BLOCKS[args.block]
+        unsampled = [path for path in results_files if not path.with_name(SAMPLED_NAME).is_file()]
+        if every_run and unsampled:
+            raise InputError(f"no {SAMPLED_NAME} beside {', '.join(map(str, unsampled))}")
         points = merge_sampled(sampled_files)
-        points.update(result_points(passed_tests(results_files)))
+        strangers = sorted(name for name in points if not name.startswith(prefix))
+        if strangers:
+            raise InputError(f"cover points of another block in these runs: {', '.join(strangers)}")
+        points.update(result_points(passed_tests(results_files), table))
         exclusions = read_exclusions(args.exclusions)
     except InputError as error:
         print(f"error: {error}", file=sys.stderr)
