@@ -298,7 +298,7 @@ after the edge at which the event shows at the ports.
    * - ``0x004``
      - VERSION
      - RO
-     - ``0x0000_0001``
+     - ``0x0001_0000``
      - major in 31:16, minor in 15:0
    * - ``0x01C``
      - DRAINING

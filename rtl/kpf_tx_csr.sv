@@ -39,7 +39,7 @@ module kpf_tx_csr
   localparam logic [11:0] ADDR_IRQ_ENABLE = 12'h024;
 
   localparam logic [31:0] ID_VALUE = 32'h4B50_4654;
-  localparam logic [31:0] VERSION_VALUE = 32'h0000_0001;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
 
   // Interrupt bits: underrun per slot, then mismatch and slip per group
   localparam int unsigned IRQ_UNDERRUN_LSB = 0;

@@ -8,7 +8,7 @@
 #define KPF_TX_ID                      0x000u
 #define KPF_TX_ID_VALUE                0x4B504654u
 #define KPF_TX_VERSION                 0x004u
-#define KPF_TX_VERSION_VALUE           0x00000001u
+#define KPF_TX_VERSION_VALUE           0x00010000u
 #define KPF_TX_VERSION_MAJOR_SHIFT     16u
 #define KPF_TX_VERSION_MAJOR_MASK      (0xFFFFu << 16)
 #define KPF_TX_VERSION_MINOR_MASK      0x0000FFFFu

@@ -58,7 +58,7 @@ TX_REGISTERS = {
     register.name: register
     for register in (
         TxRegister("ID", 0x000, "RO", 0x4B50_4654, 0xFFFF_FFFF),
-        TxRegister("VERSION", 0x004, "RO", 0x0000_0001, 0xFFFF_FFFF),
+        TxRegister("VERSION", 0x004, "RO", 0x0001_0000, 0xFFFF_FFFF),
         TxRegister("DRAINING", 0x01C, "RO", 0xFF, 0xFF),
         TxRegister("IRQ_STATUS", 0x020, "W1C", 0, 0x00FF_FFFF),
         TxRegister("IRQ_ENABLE", 0x024, "RW", 0, 0x00FF_FFFF),
