@@ -220,6 +220,38 @@ module kpf_tx_framer
   // Enabled during the reset itself, the window it covers
   `KPF_ASSERT_CLK(a_no_ready_in_reset, clk_i, 1'b1, (rst_dp_n === 1'b0) |-> (blk_ready_o == '0))
 
+  // Descriptor of each word kept beside the pipeline, so that the gearbox
+  // and the lane deal are checked to pass on the timer's fields unchanged
+`ifndef SYNTHESIS
+  localparam int unsigned HISTORY = 4;  // advances from the timer stage to the lane stage
+
+  kpf_tx_word_t [NUM_SLICES-1:0][HISTORY-1:0] word_history_q;
+
+  always_ff @(posedge clk_i or negedge rst_dp_n) begin
+    if (!rst_dp_n) begin
+      word_history_q <= '0;
+    end else begin
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        if (!slice_cfg[slice].en) begin
+          word_history_q[slice] <= '0;
+        end else if (adv[slice]) begin
+          word_history_q[slice] <= {word_history_q[slice][HISTORY-2:0], word[slice]};
+        end
+      end
+    end
+  end
+
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_check_history
+    `KPF_ASSERT_CLK(a_chunk_word_kept, clk_i, rst_dp_n,
+                    chunk[slice].word == word_history_q[slice][HISTORY-2])
+  end
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_check_lane_word
+    `KPF_ASSERT_CLK(a_lane_word_kept, clk_i, rst_dp_n,
+                    lane_pay[lane].word == word_history_q[lane/LANES_PER_SLICE][HISTORY-1])
+  end
+`endif
+
   // Outputs are known once both internal resets are released
   logic resets_done;
   assign resets_done = rst_dp_n && rst_csr_n;
