@@ -626,15 +626,13 @@ Three modules were written to close holes that the first run left:
 Transmitter results
 ~~~~~~~~~~~~~~~~~~~
 
-We ran ``make coverage coverage-check`` with seed 1. It runs every module of
-``dv/tests`` and ``dv/unit`` under Verilator, the receiver's top-level
-modules and the twelve ``test_tx_*`` modules with their cover hooks, and
-checks each block on its own. ``make coverage`` stops on the Verilator fault
-described below after it has written both reports, so ``make
-coverage-check`` was run again on the same data. The receiver's figures and
-cover points are unchanged. For the transmitter all 33 bins were hit, and the
-figures below are after the exclusions. The loopback testbench is not run
-under Verilator.
+We ran ``make coverage coverage-check`` with seed 1 in the ``.ci/run`` of
+release 1.0 of the transmitter. It runs every module of ``dv/tests`` and
+``dv/unit`` under Verilator, the receiver's top-level modules and the twelve
+``test_tx_*`` modules with their cover hooks, and checks each block on its
+own. The receiver's figures and cover points are unchanged. For the
+transmitter all 33 bins were hit, and the figures below are after the
+exclusions. The loopback testbench is not run under Verilator.
 
 .. list-table::
    :header-rows: 1
@@ -670,9 +668,9 @@ under Verilator.
      - 216/216
      - 100.0
    * - ``kpf_tx_cfg_sync.sv``
-     - 14/14
+     - 25/25
      - 100.0
-     - 6/6
+     - 12/12
      - 100.0
    * - ``kpf_tx_csr.sv``
      - 140/140
@@ -683,6 +681,11 @@ under Verilator.
      - 44/44
      - 100.0
      - 29/29
+     - 100.0
+   * - ``kpf_tx_framer.sv``
+     - 9/9
+     - 100.0
+     - 6/6
      - 100.0
    * - ``kpf_tx_gearbox.sv``
      - 53/54
@@ -715,24 +718,22 @@ under Verilator.
      - 1403/1408
      - 99.6
    * - Total
-     - 596/597
+     - 616/617
      - 99.8
-     - 3562/3567
+     - 3574/3579
      - 99.9
 
-The line that stays unhit is the cover statement ``c_take_before_marker`` of
-``kpf_tx_gearbox.sv`` (line 164), which no test aims at. The five branch
-points that stay unhit belong to the timer of slice 0 (lines 294 to 297 and
+The line that stayed unhit in that run was a cover statement of
+``kpf_tx_gearbox.sv`` for a block taken in the word ahead of a marker. That
+word holds at most 200 payload bits and ends the frame, so no block can start
+there, and the cover is now the assertion ``a_no_take_before_marker``. The
+five branch points that stay unhit belong to the timer of slice 0 (lines 294 to 297 and
 the cover ``c_slip_alarm``). Slice 0 can only be the home of a group's first
 PHY, so its slip never moves. They are not excluded, because an exclusion
 names a line and would also take out the points of the other seven slices.
 
-Every one of the 54 transmitter tests passed its own checks and the lock step
-under Verilator, and all 54 pass on the simulator, where the assertions
-hold. Verilator still reports 35 of them as failed, for a failure
-of the assertion ``a_gid_stable`` in ``kpf_tx_cfg_sync.sv`` and nothing else.
+The check ``a_gid_stable`` of ``kpf_tx_cfg_sync.sv`` keeps the previous
+GID and enable of each slice in flops of its own, which synthesis leaves out.
 Verilator 5.052 takes ``$past`` of a signal declared in a generate loop from
 the first iteration of the loop, which a small example outside the design
-shows. The assertion therefore fires whenever a slice other than 0 belongs to
-a group whose GID differs from that of slice 0. ``make coverage`` will fail
-until the assertion is written without ``$stable`` on the generate signal.
+shows, so a check written with ``$past`` there fails under Verilator alone.

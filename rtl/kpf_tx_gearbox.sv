@@ -162,7 +162,10 @@ module kpf_tx_gearbox
               (chunk_q.data >> (ROW_BITS * int'(chunk_q.word.payload))) == '0)
   `KPF_COVER(c_fill_full, step && (fill == FILL_W'(HOLD_W)))
   `KPF_COVER(c_oh_short_word, take_oh_o && (word_i.payload < PAY_W'(SYMS_PER_WORD)))
-  `KPF_COVER(c_take_before_marker,
-             take_o && word_i.valid && !word_i.mk_lead && (word_i.payload < PAY_W'(SYMS_PER_WORD)))
+  // A word ahead of a marker holds at most 200 payload bits, and the frame
+  // ends with it, so no block can start there.
+  `KPF_ASSERT(
+      a_no_take_before_marker,
+      !(take_o && word_i.valid && !word_i.mk_lead && (word_i.payload < PAY_W'(SYMS_PER_WORD))))
 
 endmodule
