@@ -152,7 +152,7 @@ Transmitter
 -----------
 
 The synthesized full-size transmitter (``build/synth-tx/kpf_tx_framer.v``
-from ``make synth-tx``, 141,593 cells with 29,531 registers and no RAM
+from ``make synth-tx``, 141,474 cells with 29,531 registers and no RAM
 macro) is simulated the same way, at zero delay in four states with the
 cell models of the platform. ``make gate-tx`` synthesizes first when the
 netlist is missing or older than the RTL, then runs two checks and fails if
@@ -235,10 +235,10 @@ where the internal resets take hold.
 Results
 ~~~~~~~
 
-Each check was run once, with seed 1, on two simulator threads of a shared
-machine, by ``make BUILD=build-pnr gate-tx`` and
-``make BUILD=build-pnr gate-tx-rtl``. The netlist gave the same cycle counts
-as the RTL in both checks.
+Each check was last run with seed 1 on the RTL of release 1.0, on two
+simulator threads of a shared machine, by ``make gate-tx`` (within
+``make pnr-tx``) and ``make gate-tx-rtl``. The netlist gave the same cycle
+counts as the RTL in both checks.
 
 .. list-table::
    :header-rows: 1
@@ -247,10 +247,11 @@ as the RTL in both checks.
      - RTL (``make gate-tx-rtl``)
      - Netlist (``make gate-tx``)
    * - ``test_tx_latency.Latency100G``
-     - passed, 1,301 cycles compared with no lane word, ready or interrupt
-       error, latency 9 to 13 cycles over 627 blocks, under 1 s of
-       simulation
-     - passed, the same figures, 132 s of simulation
+     - passed, 1,298 cycles compared with no lane word, ready or interrupt
+       error, latency 9 to 13 cycles over 627 blocks accepted after the
+       start and 11 to 14 cycles from the start over the 4 accepted before
+       it, under 1 s of simulation
+     - passed, the same figures, 105 s of simulation
    * - ``test_tx_reset_x.reset_from_x``
      - passed, 1,576 cycles, no unknown sample, running 36 cycles after the
        enable and 39 after the ``rst_ni`` pulse, 564 blocks accepted, under

@@ -165,9 +165,12 @@ instance.
 Results
 ~~~~~~~
 
-The figures are from one run of ``make BUILD=build-pnr PNR_CORES=2 pnr-tx``
-on the current RTL, one unit at a time with two cores each, on a machine
-shared with other jobs. Every unit passed, and so did both gate-level runs.
+The figures are from two runs of ``make pnr-tx`` with ``PNR_CORES=2``, on a
+machine shared with other jobs. The first ran before the VERSION register
+went to 1.0, one unit at a time. The second ran on the RTL of release 1.0,
+four units at a time, and gave the same figures for every unit but
+kpf_tx_csr, whose row is from that run. The RTL has since changed only in
+simulation checks, which synthesis leaves out. Every unit passed, and so did both gate-level runs.
 Slack is in ps and the times are in seconds. Cells and area
 leave out fill, decap and tap cells, so the cell counts include the hold
 buffers.
@@ -236,15 +239,15 @@ buffers.
      - equivalent
      - 1, 50, 1
    * - tx_csr
-     - 14,115
-     - 2,013.7
-     - 129.6
-     - 50.2
-     - 499.7
-     - 14.6
+     - 14,161
+     - 2,016.0
+     - 98.4
+     - 52.0
+     - 481.4
+     - 11.7
      - 0
      - equivalent
-     - 3, 75, 6
+     - 2, 78, 7
    * - tx_cfg_sync
      - 5,134
      - 621.7
@@ -284,8 +287,8 @@ Notes on the transmitter
 - The worst setup path of kpf_tx_csr runs from ``pwdata_i`` to
   ``pslverr_o`` without a register, because the refusal of a write depends
   on its address and data. With 660 ps of input and of output delay it keeps
-  129.6 ps at WC. Synthesis of the full transmitter estimates 21.1 ps for
-  the same kind of path (from ``paddr_i``), the least margin in the block.
+  98.4 ps at WC. Synthesis of the full transmitter estimates 38.5 ps for the
+  same kind of path, the least margin in the block.
 - We also ran ``make BUILD=build-pnr PNR_CORES=2 PNR_GATE=0
   PNR_UNITS=oh_extract pnr`` after the change of the rules, to see a
   receiver unit through them (passed, 4,746 cells, setup 546.8 ps and hold

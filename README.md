@@ -1,11 +1,23 @@
-# kpf_rx_framer
+# Kapfenberg-FRM client framers
+
+This repository holds the two group framers of the client side of an 800G
+metro transponder, each a block of its own with its own top, file list,
+register map, interface specification and tests. Both speak one line format
+of our own (doc/format.rst), which claims conformance to no ITU-T
+recommendation.
+
+| Block | Top and file list | Interface specification | Register header |
+|---|---|---|---|
+| Receive group framer | `kpf_rx_framer`, `rtl/kpf_rx_framer.f` | doc/interface.rst | `sw/kpf_rx_framer_regs.h` |
+| Transmit group framer | `kpf_tx_framer`, `rtl/kpf_tx_framer.f` | doc/tx_interface.rst | `sw/kpf_tx_framer_regs.h` |
+
+## Receive group framer
 
 `kpf_rx_framer` is the receive group framer of an 800G metro transponder. It
 takes 32 PMA lanes of 60 bits per cycle at 450 MHz, locks to the alignment
 marker of every lane, deskews and reorders the lanes, passes the symbol stream
 through an external FEC decoder, and delivers up to eight 100G-class instances
-of 257-bit blocks with their overhead checked. The line format is our own
-(doc/format.rst) and claims conformance to no ITU-T recommendation.
+of 257-bit blocks with their overhead checked.
 
 ```
  lanes 32x60 --> kpf_am_lock (x32) --> kpf_lane_deskew --> kpf_lane_xbar --> kpf_dec_port --> decoder (outside)
@@ -14,7 +26,7 @@ of 257-bit blocks with their overhead checked. The line format is our own
  APB <--> kpf_csr: configuration out, status and events in, irq
 ```
 
-## Features
+### Features
 
 - Marker hunt at all 60 bit offsets, lock after three markers, error-tolerant
   tracking (MARKER_ERR_MAX, UNLOCK_MISSES) and loss of lock on missing valid.
@@ -36,14 +48,49 @@ of 257-bit blocks with their overhead checked. The line format is our own
 - Registers, saturating clear-on-read counters, W1C interrupts, a 256-cycle
   drain after a disable, and two reset domains with blocking flags.
 
+## Transmit group framer
+
+`kpf_tx_framer` takes up to eight 100G-class instances of 257-bit blocks with
+valid and ready, adds the OH block of every frame, interleaves the instances
+of each PHY symbol by symbol, deals the PHY stream over its lanes, inserts the
+lane markers and drives 32 PMA lanes of 60 bits, each taken by its own ready,
+on the 450 MHz core clock.
+
+```
+ blocks 8x257 --> kpf_tx_blk_source (x8) --> kpf_tx_gearbox (x8) --> kpf_tx_lane_mux --> kpf_tx_marker (x32) --> lanes 32x60
+                        ^                          ^                        ^                   ^
+                        +---------- kpf_tx_timer (x8): period position, frame start, MFAS, marker count, advance
+ APB <--> kpf_tx_csr: configuration out, status and events in, irq
+```
+
+### Features
+
+- The receiver's group model: 100G, 200G, 400G and 800G PHYs, one to eight
+  PHYs bonded per group, up to eight groups, the same GRP_CFG checks and
+  drain, member IDs by position or by a per-slot override.
+- A block FIFO of four per slot, ready registered from its level and dropped
+  in the cycle after a disabling write, and the replacement block with an
+  underrun count when the client has no block where one is due.
+- OH blocks built ahead with FAW, MFAS, GID, MID, 32 diagnostic bits and the
+  CRC-16 as a constant and a small XOR tree.
+- A 257-to-240-bit gearbox per slot that is empty at every marker, and a
+  registered lane deal for every PHY kind.
+- Markers at any of the six symbol positions of a lane word, for M from 4 to
+  255, and a two-word skid per lane stepped by the ready of the PHY's lane 0.
+- Group start when every PHY's lane 0 is ready, ready mismatch counting, and
+  an inter-PHY slip alarm past 256 advances.
+- Registers, saturating clear-on-read counters, W1C interrupts and the
+  receiver's two reset domains with blocking flags.
+
 ## Layout
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | SystemVerilog sources and the file list `kpf_rx_framer.f` |
-| `dv/model/` | transaction-level reference model (Python) |
-| `dv/env/` | pyuvm environment |
-| `dv/tests/` | top-level cocotb tests and the model's own tests |
+| `rtl/` | SystemVerilog sources and the file lists `kpf_rx_framer.f` and `kpf_tx_framer.f` |
+| `dv/model/` | transaction-level reference model of both blocks (Python) |
+| `dv/env/` | pyuvm environments, `kpf_env` for the receiver and the lock-step `kpf_tx_env` for the transmitter |
+| `dv/tests/` | top-level cocotb tests (`test_tx_*` for the transmitter) and the model's own tests |
+| `dv/loopback/` | testbench that sends the transmitter's lanes into the receiver |
 | `dv/unit/` | unit testbenches of marker lock, deinterleave and instance alignment |
 | `dv/gate/` | RAM macro model and the reset check of the gate-level runs |
 | `doc/` | format, interface, design review, test plan, layout and gate-level notes |
@@ -57,11 +104,14 @@ of 257-bit blocks with their overhead checked. The line format is our own
 ## Running
 
 The test command is `make lint test elab`, which `.ci/run` calls after
-installing the Python packages. CI also runs `make formal`, `make coverage`,
-`make coverage-check` and `make mutants`. `make synth` synthesizes and times
-the full design. `make pnr` is the release check of layout, equivalence and
-gate-level runs (doc/layout.rst and doc/gate_level.rst), and it runs outside
-CI. tools/README.rst gives the tool that runs each step and their versions.
+installing the Python packages. It lints, tests and elaborates both blocks.
+CI also runs `make formal`, `make coverage`, `make coverage-check` and
+`make mutants`. `make test-tx` runs the transmitter's modules and the
+loopback alone. `make synth` and `make synth-tx` synthesize and time each
+block at full size. `make pnr` and `make pnr-tx` are the release checks of
+layout, equivalence and gate-level runs (doc/layout.rst and
+doc/gate_level.rst), and they run outside CI. tools/README.rst gives the tool
+that runs each step and their versions.
 
 CI runs the default SEED of 1, under which every top-level test draws its
 groups, offsets, skews, errors and decoder behaviour from the seed its class
@@ -73,6 +123,8 @@ rerun with its results target, for example
 own seeds.
 
 ## Measured results
+
+### Receiver
 
 | Figure | Requirement | Measured | Target that measured it |
 |---|---|---|---|
@@ -107,7 +159,57 @@ of kpf_deinterleave_gearbox was reworded (no logic changed since).
 | kpf_cfg_sync | full | 2,898 | 341.0 | 1253.4 | 20.0 | 1383.0 | 11.0 | 0 | equivalent | `make pnr` |
 | kpf_reset_sync | full | 11 | 1.4 | 1309.7 | 16.2 | 1412.9 | 11.3 | 0 | equivalent | `make pnr` |
 
+### Transmitter
+
+| Figure | Requirement | Measured | Target that measured it |
+|---|---|---|---|
+| Latency, block acceptance to the lane word with its last bit, ready and valid high | at most 32 cycles, the bound of the interface specification | 9 to 13 cycles for every block accepted after the start and 11 to 14 cycles from the start for the blocks accepted before it, in 1 x 100G, 2 x 200G and 1 x 800G at M = 4 and 1 x 100G at M = 255 | `make test` (test_tx_latency) |
+| Lane words with ready high on every lane | a new word on every lane in every cycle, no underrun while valid is high | every lane word equal to the model in every cycle, none missing, no underrun, every PHY kind and NPHY 1 to 8 | `make test` (test_tx_full_load) |
+| Lane words, ready, irq against the model | every lane word, every cycle | 58 tests passed (the `test_tx_*` modules, their run from random start values and the loopback), none failed, with every lane word, `blk_ready_o` and `irq_o` compared in every cycle | `make test` (test_tx_* modules) |
+| Loopback into the receiver | every lane locks, 20 frames per instance equal, IDs and diagnostic bits captured, no alarm | 3 of 3 passed: 4 x 200G, a mix filling all 32 lanes, staggered PHY readies | `make test` (loopback/test_loopback) |
+| Cells, registers (full size, slow corner) | | 141,474 cells, 29,531 registers | `make synth-tx` |
+| Setup slack at 450 MHz (2222 ps), full size | at least 0 | +81.1 ps ideal clock and +38.5 ps layout estimate, both from the APB inputs to pslverr_o, every unit +191.8 ps or more on the ideal clock | `make synth-tx` |
+| Proofs at small sizes | gearbox order and marker emptiness, timers of a PHY equal, skid bounds, no block taken while disabled | all proven by k-induction at depth 2 (doc/test_plan.rst, Transmitter) | `make formal` |
+| Mutants | every one killed or proven equivalent, at most two waived | 30 rows (M32 to M61): 29 killed, 5 of them by another existing test named in the table, M42 waived with its reason | `make mutants` |
+| Gate-level runs of the synthesized netlist | one top-level test passes, every control output known after reset | both passed: test_tx_latency.Latency100G with 1,298 cycles compared and 631 blocks at 9 to 14 cycles, and the reset check from unknown state with no unknown output | `make gate-tx` (part of `make pnr-tx`) |
+| Line and branch coverage | 90% each | 99.8% lines (616/617), 99.9% branches (3574/3579), 33 of 33 cover-point bins, the one unhit line since made an assertion | `make coverage coverage-check` |
+
+Layout of the transmitter at 450 MHz, every unit at full size at the WC and BC
+corners, from one `make pnr-tx` run on the RTL of release 1.0. The RTL has
+since gained only simulation checks, which synthesis leaves out. Slack is in
+ps.
+
+| Unit | Cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Target |
+|---|---|---|---|---|---|---|---|---|---|
+| kpf_tx_timer | 703 | 98.2 | 577.7 | 12.0 | 789.3 | 10.3 | 0 | equivalent | `make pnr-tx` |
+| kpf_tx_blk_source | 6,041 | 767.0 | 759.2 | 34.0 | 803.2 | 14.2 | 0 | equivalent | `make pnr-tx` |
+| kpf_tx_gearbox | 9,810 | 1,327.1 | 279.1 | 39.2 | 570.9 | 14.0 | 0 | equivalent | `make pnr-tx` |
+| kpf_tx_lane_mux | 21,588 | 2,500.6 | 1,004.3 | 25.6 | 1,269.1 | 11.3 | 0 | equivalent | `make pnr-tx` |
+| kpf_tx_marker | 975 | 125.5 | 731.7 | 36.6 | 1,133.2 | 19.1 | 0 | equivalent | `make pnr-tx` |
+| kpf_tx_csr | 14,161 | 2,016.0 | 98.4 | 52.0 | 481.4 | 11.7 | 0 | equivalent | `make pnr-tx` |
+| kpf_tx_cfg_sync | 5,134 | 621.7 | 1,220.4 | 22.8 | 1,373.5 | 10.5 | 0 | equivalent | `make pnr-tx` |
+| kpf_reset_sync | 11 | 1.4 | 1,309.7 | 16.2 | 1,412.9 | 11.3 | 0 | equivalent | `make pnr-tx` |
+
 ## Release
+
+This is release 1.0 of kpf_tx_framer. Every feature of its plan is in the
+RTL and wired, no test is listed as a known failure, and the VERSION register
+reads 0x0001_0000, as KPF_TX_VERSION_VALUE in sw/kpf_tx_framer_regs.h does.
+We ran these on the RTL of this release:
+
+- `.ci/run` on a clean clone with an empty HOME: lint with the format check,
+  `make test` (328 passed, none failed, none listed as known, 58 of them the
+  transmitter's), elaboration of both tops, `make formal`,
+  `make coverage coverage-check` and `make mutants`.
+- `make pnr-tx`: every transmitter unit laid out at 450 MHz at WC and BC with
+  every net routed, no router DRC and no negative setup or hold slack, every
+  routed netlist proved equal to its RTL, and both gate-level checks passed
+  on the synthesized full-size netlist. Simulation checks were added to the
+  top and the gearbox after it, which synthesis leaves out.
+
+We did not lay out the whole transmitter in one piece, simulate a routed
+netlist or a netlist with timing, run the transmitter's tests at another
+SEED in CI, or run the loopback under Verilator.
 
 This is release 1.0 of kpf_rx_framer. Every feature of the requirements is in
 the RTL, no test is listed as a known failure, and the VERSION register reads
@@ -130,6 +232,44 @@ a netlist with timing, pair registers one to one in the equivalence checks,
 or run more than one seed in CI. The known issues below list what remains.
 
 ## Known issues
+
+Transmitter:
+
+- Each slot counts the MFAS of its own OH blocks, and the timer's MFAS is
+  checked against it by an assertion (a_oh_mfas_timer) rather than used. The
+  word descriptor carries the MFAS on through the gearbox and the lane deal,
+  where nothing reads it and synthesis removes it. Only the simulation checks
+  a_chunk_word_kept and a_lane_word_kept see those bits, and they are what
+  catches mutants M47 and M56.
+- Mutant M42 is waived: the reset value of the timer's wrap flag is rewritten
+  at the first edge after reset while the timer is idle, so it never reaches
+  an output, but the induction of `mutants/prove.py` cannot show it.
+- The gearbox proof runs against a word stream that the harness steps through
+  the period, not against the timer, and follows a watched bit only to its
+  landing right after its take. The order of a bit held past a whole chunk is
+  not proven, and rests on the lock-step comparison of every lane word.
+- The proof that a disabled slot takes no block assumes that the slot's
+  enable in the registers falls no later than its data path copy, as the
+  register block and the configuration copy make it. A copy that fell first
+  would let the registered ready stay high for one cycle.
+- Five branch points of the slice-0 timer cannot run, because slice 0 is
+  always the first PHY of its group. They are not excluded, because the
+  exclusions work by line and would also remove the other seven slices'
+  points.
+- The loopback tests drive one ready for all lanes of a PHY. What a PMA
+  receives when the readies of a PHY differ is not defined, so that case is
+  tested against the model only.
+- The transmitter's setup margins are thin on the APB path: +38.5 ps on the
+  layout estimate of `make synth-tx` into pslverr_o, through the group
+  configuration check shared with the receiver, and +98.4 ps at WC in the
+  kpf_tx_csr layout. Synthesis trades spare time for area, so these margins
+  move from run to run. About a third of the cells of the kpf_tx_lane_mux
+  layout (7,846 of 21,588) are hold buffers on its registered inputs, for the
+  same reason as in kpf_dec_port.
+- The gate-level run of the transmitter covers one test, on the synthesized
+  netlist at zero delay. The whole transmitter was not laid out in one piece.
+
+Receiver:
 
 - The row pads reach the deinterleave beside the data, not with it. A PHY's
   pads change only when its lanes start again after a teardown, at least one
