@@ -268,6 +268,10 @@ Transmitter:
   same reason as in kpf_dec_port.
 - The gate-level run of the transmitter covers one test, on the synthesized
   netlist at zero delay. The whole transmitter was not laid out in one piece.
+- kpf_tx_csr repeats the APB phases and the read pipeline of kpf_csr (about
+  50 lines) instead of sharing a module with it, so that the receiver's RTL
+  stays as released. The transmitter's reset check from unknown state and
+  its cover hook also repeat much of the receiver's.
 
 Receiver:
 
