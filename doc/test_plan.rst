@@ -688,8 +688,8 @@ exclusions. The loopback testbench is not run under Verilator.
      - 6/6
      - 100.0
    * - ``kpf_tx_gearbox.sv``
-     - 53/54
-     - 98.1
+     - 53/53
+     - 100.0
      - 17/17
      - 100.0
    * - ``kpf_tx_lane_mux.sv``
@@ -718,16 +718,16 @@ exclusions. The loopback testbench is not run under Verilator.
      - 1403/1408
      - 99.6
    * - Total
-     - 616/617
-     - 99.8
+     - 616/616
+     - 100.0
      - 3574/3579
      - 99.9
 
-The line that stayed unhit in that run was a cover statement of
-``kpf_tx_gearbox.sv`` for a block taken in the word ahead of a marker. That
-word holds at most 200 payload bits and ends the frame, so no block can start
-there, and the cover is now the assertion ``a_no_take_before_marker``. The
-five branch points that stay unhit belong to the timer of slice 0 (lines 294 to 297 and
+A first run left one line unhit, a cover statement of ``kpf_tx_gearbox.sv``
+for a block taken in the word ahead of a marker. That word holds at most 200
+payload bits and ends the frame, so no block can start there, and the cover
+is now the assertion ``a_no_take_before_marker``. The five branch points that
+stay unhit belong to the timer of slice 0 (lines 294 to 297 and
 the cover ``c_slip_alarm``). Slice 0 can only be the home of a group's first
 PHY, so its slip never moves. They are not excluded, because an exclusion
 names a line and would also take out the points of the other seven slices.
