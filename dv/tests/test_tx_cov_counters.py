@@ -43,9 +43,7 @@ class TxCovMismatchSaturation(TxBaseTest):
         number = self.model_counter("GRP_MISMATCH_CNT", cfg.index)
         model = self.model
 
-        await self.drained()
-        await self.enable(cfg)
-        if not await self.started(cfg):
+        if not await self.bring_up(cfg):
             return
         await self.cycles(50)
         self.check(await self.read("GRP_MISMATCH_CNT", cfg.index) == 0, "mismatches before the hold")

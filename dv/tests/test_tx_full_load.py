@@ -1,7 +1,7 @@
 import cocotb
 import pyuvm
 
-from kpf_tx_env.base_test import TxBaseTest, group, period_cycles
+from kpf_tx_env.base_test import TxBaseTest, group
 from kpf_tx_env.schedule import take_edge
 
 FRAMES = 3
@@ -19,12 +19,8 @@ class FullLoad(TxBaseTest):
         for cfg in configs:
             self.logger.info(f"group {cfg.index}: kind {cfg.kind}, {cfg.nphy} PHYs from slice {cfg.base}, "
                              f"M {cfg.m}, GID 0x{cfg.gid:02x}")
-        await self.drained()
-        await self.enable(*configs)
-        if not await self.started(*configs):
+        if not await self.run_periods(configs, self.frames):
             return
-        longest = max(period_cycles(cfg) for cfg in configs)
-        await self.cycles(self.frames * longest)
         self.check_every_cycle(configs)
         await self.read_counters(configs)
         await self.finish(configs)
@@ -162,9 +158,7 @@ class FullOhBuildEdge(FullLoad):
 
     async def body(self):
         cfg = self.configs[0]
-        await self.drained()
-        await self.enable(cfg)
-        if not await self.started(cfg):
+        if not await self.bring_up(cfg):
             return
         slot = self.model.slots[cfg.base]
         phy = slot.phy

@@ -1,7 +1,7 @@
 import pyuvm
 
 from kpf_model.tx_framer import FIFO_DEPTH
-from kpf_tx_env.base_test import TxBaseTest, group, period_cycles
+from kpf_tx_env.base_test import TxBaseTest, group
 
 BOUND = 32
 
@@ -20,12 +20,8 @@ class Latency(TxBaseTest):
 
     async def body(self):
         configs = self.configs
-        await self.drained()
-        await self.enable(*configs)
-        if not await self.started(*configs):
+        if not await self.run_periods(configs, self.frames):
             return
-        longest = max(period_cycles(cfg) for cfg in configs)
-        await self.cycles(self.frames * longest)
         for cfg in configs:
             low, high, count = self.latency_range(cfg)
             early_low, early_high, early_count = self.latency_range(cfg, before_start=True)

@@ -1,6 +1,6 @@
 import pyuvm
 
-from kpf_tx_env.base_test import TxBaseTest, group, period_cycles
+from kpf_tx_env.base_test import TxBaseTest, group
 
 
 class Markers(TxBaseTest):
@@ -12,12 +12,8 @@ class Markers(TxBaseTest):
 
     async def body(self):
         configs = self.configs
-        await self.drained()
-        await self.enable(*configs)
-        if not await self.started(*configs):
+        if not await self.run_periods(configs, self.periods, extra=20):
             return
-        longest = max(period_cycles(cfg) for cfg in configs)
-        await self.cycles(self.periods * longest + 20)
         for cfg in configs:
             period = 257 * cfg.m + 12
             run = self.run_of(cfg)

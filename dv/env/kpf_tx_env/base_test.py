@@ -137,6 +137,20 @@ class TxBaseTest(pyuvm.uvm_test):
         return await self.until(lambda: all(self.run_of(cfg) is not None and self.run_of(cfg).start is not None
                                             for cfg in configs), limit, "the start of every group")
 
+    async def bring_up(self, *configs):
+        """Wait for the drain, enable the groups and wait for their start. False when a group did not start."""
+        await self.drained()
+        await self.enable(*configs)
+        return await self.started(*configs)
+
+    async def run_periods(self, configs, periods, extra=0):
+        """Bring the groups up and let them send for periods of the longest lane period, and extra cycles."""
+        if not await self.bring_up(*configs):
+            return False
+        longest = max(period_cycles(cfg) for cfg in configs)
+        await self.cycles(periods * longest + extra)
+        return True
+
     # COUNTERS
     async def read_counters(self, configs):
         """Read every counter and status register of the groups, each checked by the model."""
