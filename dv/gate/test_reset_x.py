@@ -2,57 +2,29 @@ import random
 from collections import deque
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, Timer
+from cocotb.triggers import FallingEdge
 from kpf_model.line import LineDriver, group_plans
 from kpf_model.tx import GroupConfig, TxGroup
+from reset_bench import GRP_CFG, GRP_STATUS, ID, IDLE_CYCLES, TRAFFIC_CYCLES, ResetBench, known
 
-CLOCK_PERIOD_PS = 2222
-RESET_EDGES = 8
-ASSERTED_AFTER_EDGES = 2  # block flag at the first edge, internal reset at the second
-IDLE_CYCLES = 300  # longer than the 256-cycle drain after preset_ni
 DEC_LATENCY = 16  # reset value of the register
 RUN_LIMIT = 8000
-TRAFFIC_CYCLES = 300
-APB_WAIT_LIMIT = 16
 SEED = 5301
 FRAMES = 120
-ERRORS_KEPT = 20
-
-WATCHED = ("blk_valid_o", "blk_sof_o", "blk_err_o", "dec_valid_o", "pready_o", "pslverr_o", "irq_o")
 
 # Registers
-ID = 0x000
 ID_VALUE = 0x4B50_4652
-DRAINING = 0x01C
 IRQ_ENABLES = (0x024, 0x02C, 0x034)
-GRP_CFG = 0x100
-GRP_STATUS = 0x104
 STATE_RUN = 3
 
 
-def known(value):
-    return all(bit in "01" for bit in str(value))
+class Bench(ResetBench):
+    watched = ("blk_valid_o", "blk_sof_o", "blk_err_o", "dec_valid_o", "pready_o", "pslverr_o", "irq_o")
 
-
-class Bench:
     def __init__(self, dut):
-        self.dut = dut
-        self.cycle = 0
-        self.phase = "reset from X"
-        self.watching = False
-        self.unknown = []
-        self.unknown_count = 0
-        self.errors = []
-        self.blocks = 0
+        super().__init__(dut)
         self.line = None
         self.echo = False
-        self.in_rst = False
-        self.in_preset = False
-
-    def error(self, message):
-        self.dut._log.error(f"cycle {self.cycle}: {message}")
-        self.errors.append(f"cycle {self.cycle}: {message}")
 
     # INPUTS
     def drive_idle(self):
@@ -91,13 +63,7 @@ class Bench:
                     dut.dec_valid_i.value = valid
 
     def check_outputs(self):
-        dut = self.dut
-        values = {name: getattr(dut, name).value for name in WATCHED}
-        for name, value in values.items():
-            if not known(value):
-                self.unknown_count += 1
-                if len(self.unknown) < ERRORS_KEPT:
-                    self.unknown.append(f"cycle {self.cycle} ({self.phase}): {name} = {value}")
+        values = self.sample_outputs()
         if self.in_rst:
             for name in ("blk_valid_o", "dec_valid_o"):
                 if known(values[name]) and int(values[name]) != 0:
@@ -106,79 +72,6 @@ class Bench:
             self.error("pready_o high during preset_ni")
         if known(values["blk_valid_o"]):
             self.blocks += bin(int(values["blk_valid_o"])).count("1")
-
-    async def cycles(self, count):
-        for _ in range(count):
-            await FallingEdge(self.dut.clk_i)
-
-    # APB
-    async def apb(self, address, wdata=None, limit=APB_WAIT_LIMIT):
-        """One transfer, driven at falling edges. Returns (rdata, slverr) or None on a time-out."""
-        dut = self.dut
-        dut.psel_i.value = 1
-        dut.penable_i.value = 0
-        dut.pwrite_i.value = int(wdata is not None)
-        dut.paddr_i.value = address
-        dut.pwdata_i.value = wdata or 0
-        dut.pstrb_i.value = 0xF
-        await FallingEdge(dut.clk_i)
-        dut.penable_i.value = 1
-        result = None
-        for _ in range(limit):
-            await ReadOnly()
-            ready = dut.pready_o.value
-            if known(ready) and int(ready) == 1:
-                rdata = dut.prdata_o.value
-                slverr = dut.pslverr_o.value
-                result = (int(rdata) if known(rdata) else None, not known(slverr) or int(slverr) == 1)
-            await FallingEdge(dut.clk_i)
-            if result is not None:
-                break
-        dut.psel_i.value = 0
-        dut.penable_i.value = 0
-        dut.pwrite_i.value = 0
-        dut.pstrb_i.value = 0
-        if result is None:
-            self.error(f"APB transfer to 0x{address:03x} not completed in {limit} cycles")
-        return result
-
-    async def read(self, address):
-        result = await self.apb(address)
-        if result is None:
-            return None
-        rdata, slverr = result
-        if slverr or rdata is None:
-            self.error(f"read of 0x{address:03x} gave {rdata} with pslverr {slverr}")
-            return None
-        return rdata
-
-    async def write(self, address, value):
-        result = await self.apb(address, value)
-        if result is not None and result[1]:
-            self.error(f"write of 0x{value:08x} to 0x{address:03x} refused")
-
-    # STEPS
-    async def reset(self, names):
-        dut = self.dut
-        for name in names:
-            getattr(dut, name).value = 0
-        await self.cycles(ASSERTED_AFTER_EDGES)
-        self.in_rst = "rst_ni" in names
-        self.in_preset = "preset_ni" in names
-        self.watching = True
-        await self.cycles(RESET_EDGES - ASSERTED_AFTER_EDGES)
-        for name in names:
-            getattr(dut, name).value = 1
-        self.in_rst = False
-        self.in_preset = False
-
-    async def wait_drained(self):
-        start = self.cycle
-        while self.cycle - start < IDLE_CYCLES:
-            if await self.read(DRAINING) == 0:
-                return True
-        self.error("groups still draining")
-        return False
 
     async def wait_run(self):
         start = self.cycle
@@ -202,13 +95,7 @@ class Bench:
 @cocotb.test()
 async def reset_from_x(dut):
     bench = Bench(dut)
-    bench.drive_idle()
-    dut.rst_ni.value = 0
-    dut.preset_ni.value = 0
-    dut.clk_i.value = 0
-    await Timer(CLOCK_PERIOD_PS, "ps")
-    Clock(dut.clk_i, CLOCK_PERIOD_PS, unit="ps").start(start_high=False)
-    cocotb.start_soon(bench.run_cycles())
+    await bench.power_up()
 
     # (a) both resets from X
     await bench.reset(("rst_ni", "preset_ni"))
@@ -238,18 +125,7 @@ async def reset_from_x(dut):
     await bench.cycles(TRAFFIC_CYCLES)
 
     # (c) preset_ni alone, with a read waiting through it
-    bench.phase = "preset_ni pulse"
-    dut.preset_ni.value = 0
-    read = cocotb.start_soon(bench.apb(ID, limit=RESET_EDGES + 8))
-    await bench.cycles(ASSERTED_AFTER_EDGES)
-    bench.in_preset = True
-    await bench.cycles(RESET_EDGES - ASSERTED_AFTER_EDGES)
-    dut.preset_ni.value = 1
-    bench.in_preset = False
-    bench.phase = "after preset_ni"
-    result = await read
-    if result != (ID_VALUE, False):
-        bench.error(f"read of ID waiting through preset_ni gave {result}")
+    await bench.preset_with_read(ID_VALUE)
     await bench.wait_drained()
     if await bench.read(GRP_CFG) != 0:
         bench.error("GRP_CFG not cleared by preset_ni")
@@ -259,7 +135,4 @@ async def reset_from_x(dut):
         bench.error("blocks sent after the group was disabled and drained")
 
     dut._log.info(f"{bench.cycle} cycles, {bench.unknown_count} unknown output samples")
-    for line in bench.unknown:
-        dut._log.error(line)
-    assert not bench.unknown_count, f"{bench.unknown_count} samples of a watched output were X or Z"
-    assert not bench.errors, f"{len(bench.errors)} failed checks, the first: {bench.errors[0]}"
+    bench.report()
