@@ -270,8 +270,11 @@ Transmitter:
   netlist at zero delay. The whole transmitter was not laid out in one piece.
 - kpf_tx_csr repeats the APB phases and the read pipeline of kpf_csr (about
   50 lines) instead of sharing a module with it, so that the receiver's RTL
-  stays as released. The transmitter's reset check from unknown state and
-  its cover hook also repeat much of the receiver's.
+  stays as released. The transmitter's cover hook repeats the receiver's
+  (15 lines) instead of sharing one patch of the test runner.
+- The reset checks from unknown state now share one bench
+  (dv/gate/reset_bench.py). Both passed on the RTL after that change, but
+  the netlist runs of `make gate` and `make gate-tx` were not repeated.
 
 Receiver:
 
