@@ -110,7 +110,8 @@ alpha and beta
 --------------
 
 ``alpha(m)`` is a 4-bit unsigned value A that stands for A / 8, and
-``beta(m)`` a 4-bit unsigned value B in units of W. Both come from register
+``beta(m)`` a 4-bit unsigned value B, the extrinsic value given to a position
+that has no competitor. Both come from register
 tables of 8 entries, one per half-iteration. Their reset values are:
 
 .. list-table::
@@ -184,11 +185,13 @@ by a power of two rounds toward minus infinity (an arithmetic shift), and
    metrics the lower pattern number wins.
 9. Competitor at position j: the least metric ``MC[j]`` among the valid
    candidates whose bit j differs from ``D[j]``. Only the positions L0 to L3
-   and the corrected positions of valid candidates can have one, at most 20
-   positions of a line.
+   and the corrected positions of the 8 patterns with ``P(t) = 1`` can have
+   one, at most 12 positions of a line.
 10. Soft output: ``F[j] = (1 - 2 D[j]) * (MC[j] - MD)`` where position j has
-    a competitor, and ``F[j] = (1 - 2 D[j]) * B`` where it has none.
-11. New extrinsic: ``W[j] = clamp(F[j] - R'[j], -15, 15)``. W fits 5 bits.
+    a competitor.
+11. New extrinsic: ``W[j] = clamp(F[j] - R'[j], -15, 15)`` where position j
+    has a competitor, and ``W[j] = (1 - 2 D[j]) * B`` where it has none. W
+    fits 5 bits.
 12. Corrected count of the line: the number of positions where ``D[j]``
     differs from h. The block's count is the sum over the columns of
     half-iteration 7.

@@ -18,7 +18,7 @@ package kpf_pcd_pkg;
   localparam int unsigned NUM_LRP = 4;
   localparam int unsigned NUM_PATTERNS = 16;
   localparam int unsigned PATTERN_W = 4;
-  localparam int unsigned NUM_SLOTS = NUM_LRP + NUM_PATTERNS;  // positions that can have a competitor
+  localparam int unsigned NUM_SLOTS = NUM_LRP + NUM_PATTERNS / 2;  // positions that can have a competitor
 
   // SCHEDULE
   localparam int unsigned NUM_HALF = 8;  // half-iterations per block
