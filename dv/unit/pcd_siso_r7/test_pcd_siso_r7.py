@@ -1,0 +1,1 @@
+from siso_tests import *  # noqa: F401,F403
