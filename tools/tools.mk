@@ -62,13 +62,32 @@ GATE_SIM_ARGS = -nospecify
 # sim_defines: macros defined for a simulation
 sim_defines = $(addprefix -D ,$(1))
 
+# poppy_sim: file list, top, include folders
+poppy_sim = poppy sim -f $(1) $(addprefix -I ,$(3)) --top $(2) --seed $(SEED) --threads $(SIM_THREADS) \
+	--timescale 1ns/1ps
+
 # cocotb runs on the simulator through the VPI library of Icarus.
 # run_cocotb: file list, top, test module, output folder, Python path, name prefix, include folders
 define run_cocotb
 $(PYTHON) tools/cocotb_run.py --messages poppy --module $(3) --toplevel $(2) --out $(4) \
 	$(addprefix --pythonpath ,$(5)) --seed $(SEED) --timeout $(SIM_TIMEOUT) --prefix '$(6)' -- \
-	poppy sim -f $(1) $(addprefix -I ,$(7)) --top $(2) --seed $(SEED) --threads $(SIM_THREADS) \
-	--timescale 1ns/1ps -vpi $$(cocotb-config --lib-name-path vpi icarus) $(SIM_ARGS)
+	$(call poppy_sim,$(1),$(2),$(7)) -vpi $$(cocotb-config --lib-name-path vpi icarus) $(SIM_ARGS)
+endef
+
+# Runs can share one compiled design through Poppy's cache. An entry is keyed
+# on the command line less the seed, the plusargs and the VPI library, and it
+# is compiled again when a source has changed. compile_shared fills the
+# entry with a run of the design alone, which ends at once because nothing
+# drives its clock, and each run then adds shared_compile_args to SIM_ARGS.
+# Two runs that find the entry stale would both compile and write it, so the
+# compile comes first.
+# compile_shared: file list, top, output folder, include folders
+shared_compile_args = --cache $(1)/cache
+
+define compile_shared
+mkdir -p $(3)
+$(call poppy_sim,$(1),$(2),$(4)) $(SIM_ARGS) $(call shared_compile_args,$(3)) > $(3)/compile.log 2>&1 \
+	|| { cat $(3)/compile.log; exit 1; }
 endef
 
 # Verilator builds one model per file list and runs every module on it.
