@@ -6,7 +6,9 @@ TOP := kpf_rx_framer
 RTL_LIST := rtl/$(TOP).f
 TX_TOP := kpf_tx_framer
 TX_LIST := rtl/$(TX_TOP).f
-SHIPPED_LISTS := $(RTL_LIST) $(TX_LIST)
+PCD_TOP := kpf_pc_decoder
+PCD_LIST := rtl/$(PCD_TOP).f
+SHIPPED_LISTS := $(RTL_LIST) $(TX_LIST) $(PCD_LIST)
 RTL_DIR := rtl
 INCLUDE_DIRS := $(RTL_DIR)
 RESETS := rst_ni preset_ni
@@ -17,6 +19,7 @@ SYNTH_UNITS := csr=u_csr.* cfg_sync=u_cfg_sync.* reset_sync=u_rst_*.* am_lock=g_
 	deinterleave=g_slot*.u_deinterleave.* oh_extract=g_slot*.u_oh_extract.* inst_align=u_inst_align.*
 VERILATOR_WAIVERS := lint/verilator.vlt
 VERILATOR_WAIVERS_$(TX_TOP) := $(VERILATOR_WAIVERS) lint/verilator_tx.vlt
+VERILATOR_WAIVERS_$(PCD_TOP) := $(VERILATOR_WAIVERS) lint/verilator_pcd.vlt
 SLANG_WAIVERS := lint/slang.waivers
 KNOWN_FAILURES := dv/known_failures.txt
 MODEL_TESTS := dv/tests/unit_model
@@ -24,11 +27,13 @@ DV_PATH := dv/model dv/env
 
 # TESTS
 # Top-level modules run on the shipped file list, those named test_tx_* on the
-# transmitter's. A unit testbench is a folder dv/unit/NAME with one file list
-# named after its top module and its own test_*.py modules. The loopback
-# testbench in dv/loopback holds both blocks.
-TOP_MODULES := $(filter-out test_tx_%,$(sort $(basename $(notdir $(wildcard dv/tests/test_*.py)))))
+# transmitter's and those named test_pcd_* on the decoder's. A unit testbench
+# is a folder dv/unit/NAME with one file list named after its top module and
+# its own test_*.py modules, and those named pcd_* belong to the decoder. The
+# loopback testbench in dv/loopback holds both framers.
+TOP_MODULES := $(filter-out test_tx_% test_pcd_%,$(sort $(basename $(notdir $(wildcard dv/tests/test_*.py)))))
 TX_MODULES := $(sort $(basename $(notdir $(wildcard dv/tests/test_tx_*.py))))
+PCD_MODULES := $(sort $(basename $(notdir $(wildcard dv/tests/test_pcd_*.py))))
 LOOPBACK_LIST := dv/loopback/kpf_loopback_tb.f
 LOOPBACK_MODULES := $(sort $(basename $(notdir $(wildcard dv/loopback/test_*.py))))
 tx_runs = $(addprefix tx/,$(TX_MODULES)) $(addprefix loopback/,$(LOOPBACK_MODULES))
@@ -37,8 +42,11 @@ UNITS := $(sort $(patsubst dv/unit/%/,%,$(dir $(wildcard dv/unit/*/*.f))))
 unit_list = $(firstword $(wildcard dv/unit/$(1)/*.f))
 unit_top = $(basename $(notdir $(call unit_list,$(1))))
 unit_modules = $(sort $(basename $(notdir $(wildcard dv/unit/$(1)/test_*.py))))
-module_runs = $(addprefix top/,$(TOP_MODULES)) \
-	$(foreach unit,$(UNITS),$(addprefix unit/$(unit)/,$(call unit_modules,$(unit))))
+unit_runs = $(foreach unit,$(1),$(addprefix unit/$(unit)/,$(call unit_modules,$(unit))))
+PCD_UNITS := $(filter pcd_%,$(UNITS))
+module_runs = $(addprefix top/,$(TOP_MODULES)) $(call unit_runs,$(UNITS))
+pcd_top_runs = $(addprefix pcd/,$(PCD_MODULES))
+pcd_random_start = $(if $(wildcard dv/tests/test_pcd_resets.py),$(BUILD)/test/pcd_random_start/test_pcd_resets/results.xml)
 
 # A file list names the RTL as rtl/FILE. With RTL_DIR set to another folder,
 # such as a changed copy, a simulation reads the RTL from there through a
@@ -51,7 +59,7 @@ endef
 RTL_SOURCES := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f)
 VERILATOR_BUILD := $(BUILD)/test-verilator$(if $(LINE_COVERAGE),-coverage)
 
-.PHONY: all lint format-check elab test test-tx test-model test-verilator test-verilator-tx coverage coverage-check formal synth pnr gate gate-rtl \
+.PHONY: all lint format-check elab test test-tx test-pcd test-model test-verilator test-verilator-tx coverage coverage-check formal synth pnr gate gate-rtl \
 	mutants clean FORCE
 .DELETE_ON_ERROR:
 
@@ -68,7 +76,7 @@ endef
 FORMAT_SOURCES := $(sort $(wildcard rtl/*.sv rtl/*.svh formal/*.sv dv/unit/*/*.sv dv/gate/*.sv dv/loopback/*.sv))
 
 lint: format-check
-	$(call check_waivers,$(VERILATOR_WAIVERS) lint/verilator_tx.vlt $(SLANG_WAIVERS))
+	$(call check_waivers,$(VERILATOR_WAIVERS) lint/verilator_tx.vlt lint/verilator_pcd.vlt $(SLANG_WAIVERS))
 	$(foreach list,$(SHIPPED_LISTS),$(call lint_one,$(list)))
 
 format-check:
@@ -84,15 +92,20 @@ format-check:
 elab:
 	$(call elab_check,$(RTL_LIST),$(TOP),$(BUILD)/elab,$(SYNTH_DEFINES))
 	$(call elab_check,$(TX_LIST),$(TX_TOP),$(BUILD)/elab-tx,)
+	$(call elab_check,$(PCD_LIST),$(PCD_TOP),$(BUILD)/elab-pcd,)
 
 # SIMULATION
-test: $(BUILD)/model/results.xml $(foreach run,$(module_runs) $(tx_runs),$(BUILD)/test/$(run)/results.xml) \
-	$(BUILD)/test/random_start/test_resets/results.xml $(tx_random_start)
+test: $(BUILD)/model/results.xml $(foreach run,$(module_runs) $(tx_runs) $(pcd_top_runs),$(BUILD)/test/$(run)/results.xml) \
+	$(BUILD)/test/random_start/test_resets/results.xml $(tx_random_start) $(pcd_random_start)
 	@$(PYTHON) tools/test_summary.py --known $(KNOWN_FAILURES) --save $(BUILD)/test/summary.txt $^
 
 # The transmitter's modules alone
 test-tx: $(foreach run,$(tx_runs),$(BUILD)/test/$(run)/results.xml) $(tx_random_start)
 	@$(PYTHON) tools/test_summary.py --known $(KNOWN_FAILURES) --save $(BUILD)/test/summary-tx.txt $^
+
+# The decoder's top-level modules and unit testbenches alone
+test-pcd: $(foreach run,$(pcd_top_runs) $(call unit_runs,$(PCD_UNITS)),$(BUILD)/test/$(run)/results.xml) $(pcd_random_start)
+	@$(PYTHON) tools/test_summary.py --known $(KNOWN_FAILURES) --save $(BUILD)/test/summary-pcd.txt $^
 
 test-model: $(BUILD)/model/results.xml
 	@$(PYTHON) tools/test_summary.py --known $(KNOWN_FAILURES) $^
@@ -116,6 +129,21 @@ $(BUILD)/test/loopback/%/results.xml: FORCE
 	@$(call write_sim_list,$(LOOPBACK_LIST),$(@D))
 	@$(call run_cocotb,$(call sim_list,$(LOOPBACK_LIST),$(@D)),kpf_loopback_tb,$*,$(@D),dv/loopback $(DV_PATH),loopback/,$(INCLUDE_DIRS) dv/loopback)
 
+# The decoder's top-level modules share one compiled top. The compile step
+# runs first on every call and is quick when its sources have not changed,
+# so that the modules never compile it side by side.
+PCD_SIM := $(BUILD)/test/pcd/compiled
+pcd_sim_list = $(call sim_list,$(PCD_LIST),$(PCD_SIM))
+
+$(PCD_SIM)/done: FORCE
+	@$(call write_sim_list,$(PCD_LIST),$(@D))
+	@$(call compile_shared,$(pcd_sim_list),$(PCD_TOP),$(@D),$(INCLUDE_DIRS))
+	@touch $@
+
+$(BUILD)/test/pcd/%/results.xml: private SIM_ARGS += $(call shared_compile_args,$(PCD_SIM))
+$(BUILD)/test/pcd/%/results.xml: $(PCD_SIM)/done FORCE
+	@$(call run_cocotb,$(pcd_sim_list),$(PCD_TOP),$*,$(@D),dv/tests $(DV_PATH),pcd/,$(INCLUDE_DIRS))
+
 # Every unit starts from random two-state values. The reset synchronizers
 # stay four-state, because one that starts random can release its internal
 # reset before it has sampled the reset input, and the assertions would then
@@ -136,8 +164,15 @@ $(BUILD)/test/tx_random_start/%/results.xml: SIM_ARGS += $(call random_start_arg
 $(BUILD)/test/tx_random_start/%/results.xml: FORCE
 	@$(call run_cocotb,$(TX_LIST),$(TX_TOP),$*,$(@D),dv/tests $(DV_PATH),tx_random_start/,$(INCLUDE_DIRS))
 
-# Verilator runs the same modules for coverage
-test-verilator: $(foreach run,$(module_runs),$(VERILATOR_BUILD)/$(run)/results.xml)
+PCD_RANDOM_START_UNITS := kpf_pcd_csr kpf_pcd_in kpf_pcd_sched kpf_pcd_array kpf_pcd_siso kpf_pcd_out
+
+$(BUILD)/test/pcd_random_start/%/results.xml: export COCOTB_TEST_FILTER = RandomInitialState
+$(BUILD)/test/pcd_random_start/%/results.xml: SIM_ARGS += $(call random_start_args,$(PCD_RANDOM_START_UNITS))
+$(BUILD)/test/pcd_random_start/%/results.xml: FORCE
+	@$(call run_cocotb,$(PCD_LIST),$(PCD_TOP),$*,$(@D),dv/tests $(DV_PATH),pcd_random_start/,$(INCLUDE_DIRS))
+
+# Verilator runs the same modules for coverage, less the decoder's
+test-verilator: $(foreach run,$(filter-out $(call unit_runs,$(PCD_UNITS)),$(module_runs)),$(VERILATOR_BUILD)/$(run)/results.xml)
 	@$(PYTHON) tools/test_summary.py --known $(KNOWN_FAILURES) --save $(VERILATOR_BUILD)/summary.txt $^
 
 $(VERILATOR_BUILD)/model/top/$(TOP): $(RTL_SOURCES)

@@ -229,15 +229,17 @@ ignores everything from the domain in reset.
        counted. Registers and counters keep their values, and STATUS reads
        zero. After release the input hunts and the load edges start again
        from edge 0.
-     - A beat at the third edge after ``rst_ni`` is sampled high (edge 0),
-       or later.
+     - A beat at the third edge at which ``rst_ni`` is sampled high
+       (edge 0), the first edge after the internal reset is removed, or
+       later.
    * - ``preset_ni``
      - Clears the registers, counters and interrupt state. CTRL.EN is 0, so
        the data path acts as after a disable: a partial block is dropped, and
        complete blocks are decoded and delivered, with their events lost while
-       the block flag is set. Blocks that start while the register reset is
-       asserted use the reset values of the tables. APB transfers wait with
-       ``pready_o`` low.
+       the block flag is set. From the edge that sets the block flag, the
+       data path sees CTRL.EN as 0 and the reset values of the tables. APB
+       transfers wait with ``pready_o`` low while the internal register
+       reset is asserted.
      - An APB transfer whose setup phase is sampled at the third edge after
        ``preset_ni`` is sampled high, or later, completes normally. One
        started earlier waits and then completes.
@@ -249,8 +251,9 @@ APB transfers take exactly one wait state: ``pready_o`` is low in the first
 cycle of the access phase and high in the second. A transfer completes with
 ``pslverr_o`` high, and changes nothing, when its address is not in the map
 or when a write has ``pstrb_i`` other than ``4'hF``. Address bits 1 and 0 are
-ignored. Writes to read-only registers are ignored without error. A write
-takes effect at the edge that ends its access phase.
+ignored. Writes to read-only and clear-on-read registers are ignored without
+error. ``prdata_o`` is zero on writes and on transfers answered with
+``pslverr_o``. A write takes effect at the edge that ends its access phase.
 
 Counters are 32 bits, saturate at ``32'hFFFF_FFFF`` and clear on read. The
 value returned is the one at the edge ending the first access cycle. The
