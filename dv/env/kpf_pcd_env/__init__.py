@@ -1,0 +1,6 @@
+from kpf_model.pcd_regs import COUNTERS, IRQ_PROTO, IRQ_UNCORR, REGISTERS, address_of, pack_table, register_name
+
+from .base_test import LATENCY_BOUND, PcdBaseTest
+from .env import PcdEnv
+from .lockstep import LockStep, OutputMonitor, ResetPlan, Scoreboard
+from .stimulus import AlwaysValid, Beat, BlockMaker, BurstValid, Idle, InputQueue, RandomValid, Until, block_items
