@@ -73,7 +73,31 @@ TX_UNITS = {
                "tx/test_tx_registers:TxRegIrqCounters",
                "tx/test_tx_registers:TxRegAccessTypes"),
 }
-BLOCKS = {"rx": (UNITS, SEED), "tx": (TX_UNITS, TX_SEED)}
+# The decoder's units draw their own 30 rows as well. Its SISO rows run
+# against the SISO's unit testbench at r = 7.
+PCD_SEED = "kpf-pc-decoder mutants 1"
+PCD_UNITS = {
+    "pcd_in": (["kpf_pcd_in.sv"],
+               "pcd/test_pcd_protocol:StartInBlock",
+               "pcd/test_pcd_corners:SingleAndDoubleErrors"),
+    "pcd_array": (["kpf_pcd_array.sv"],
+                  "pcd/test_pcd_corners:SingleAndDoubleErrors",
+                  "pcd/test_pcd_corners:SingleAndDoubleErrors"),
+    "pcd_sched": (["kpf_pcd_sched.sv"],
+                  "pcd/test_pcd_tables:TablesAroundLoads",
+                  "pcd/test_pcd_tables:TablesAroundLoads"),
+    "pcd_siso": (["kpf_pcd_siso.sv", "kpf_pcd_siso_lrp.sv", "kpf_pcd_siso_chase.sv",
+                  "kpf_pcd_siso_decide.sv", "kpf_pcd_siso_soft.sv"],
+                 "unit/pcd_siso_r7/test_pcd_siso_r7:corner_lines_full_rate",
+                 "unit/pcd_siso_r7/test_pcd_siso_r7:random_lines_full_rate"),
+    "pcd_out": (["kpf_pcd_out.sv"],
+                "pcd/test_pcd_protocol:UncorrectableBlock",
+                "pcd/test_pcd_corners:WrongRow"),
+    "pcd_csr": (["kpf_pcd_csr.sv"],
+                "pcd/test_pcd_registers:CounterEvents",
+                "pcd/test_pcd_registers:RegisterAccess"),
+}
+BLOCKS = {"rx": (UNITS, SEED), "tx": (TX_UNITS, TX_SEED), "pcd": (PCD_UNITS, PCD_SEED)}
 
 # OPERATORS
 # Each operator changes the first place on a line where it applies. The list

@@ -46,10 +46,11 @@ def read_table(path):
 def split_test(test):
     """(module run under build/test, cocotb filter, test name) of a table entry."""
     run, _, name = test.partition(":")
-    if not run.startswith(("top/", "unit/", "tx/", "loopback/")) or not name:
+    if not run.startswith(("top/", "unit/", "tx/", "loopback/", "pcd/")) or not name:
         raise SystemExit(f"error: test '{test}' is not RUN:NAME")
     module = run.rsplit("/", 1)[-1]
-    return run, f"^{re.escape(module)}\\.{re.escape(name)}$", name
+    # A module may take its tests from another one, which then names them.
+    return run, f"^(?:{re.escape(module)}|\\w+)\\.{re.escape(name)}$", name
 
 
 def added_test(row):
