@@ -59,7 +59,7 @@ endef
 RTL_SOURCES := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f)
 VERILATOR_BUILD := $(BUILD)/test-verilator$(if $(LINE_COVERAGE),-coverage)
 
-.PHONY: all lint format-check elab test test-tx test-pcd test-model test-verilator test-verilator-tx coverage coverage-check formal synth pnr gate gate-rtl \
+.PHONY: all lint format-check elab test test-tx test-pcd test-model perf test-verilator test-verilator-tx coverage coverage-check formal synth pnr gate gate-rtl \
 	mutants clean FORCE
 .DELETE_ON_ERROR:
 
@@ -399,6 +399,12 @@ $(BUILD)/gate-tx/netlist/%/results.xml: $(BUILD)/gate-tx/netlist/sources.f FORCE
 
 $(BUILD)/gate-tx/rtl/%/results.xml: $(TX_LIST) FORCE
 	@$(call run_cocotb,$<,$(TX_TOP),$*,$(@D),$(GATE_PATH_$*),gate-tx-rtl/,$(INCLUDE_DIRS))
+
+# CODING PERFORMANCE
+# The decoder's bit-exact model against its floating-point reference, on the
+# model alone and outside CI. It takes about 8 minutes on 4 processes.
+perf:
+	$(PYTHON) dv/perf/pcd_perf.py
 
 # MUTANTS
 # The deliberate test bugs of mutants/table.csv, each run on its own copy of

@@ -9,7 +9,9 @@ the instance alignment, which decodes the group shape into registers and
 flushes the slot FIFOs one cycle after an abort, got the same review and
 added R1. The transmitter's plan was read the same way by a reviewer who got
 the requirements, the format specification and that plan, which added TR-1
-to TR-3. The table keeps each
+to TR-3. The product-code decoder's plan was read the same way by a reviewer
+who got the requirements and that plan, which added PR-1 to PR-4, and its
+first simulations added PR-5. The table keeps each
 finding, its fix and the test or run that covers it. Every covering test
 named here runs in ``make test``.
 
@@ -182,3 +184,63 @@ named here runs in ``make test``.
        and a write to a disabled slot's FIFO is asserted never to happen
        (and proved in make formal).
      - test_tx_reconfig.TxReconfigGroup2.
+   * - PR-1
+     - Decoder, block 1 ending one cycle late. With a rule that also kept
+       starts 64 cycles apart, each start waited 16 cycles longer than the
+       one before, the latency passed 256 cycles at block 4, and block 7
+       found both input buffers full and was lost.
+     - high
+     - The oldest complete block starts at the next window of any free
+       array, with no minimum spacing. The wait is at most 24 cycles, and
+       the output stage holds a decoded block up to 8 cycles behind the one
+       before it.
+     - test_pcd_rate.BurstLate1, BurstLate8 and BurstLate16 (block 1 ending
+       1, 8 and 16 cycles late, then 200 blocks at full rate) and
+       test_pcd_rate.FullRate, which compare every block and hold each
+       latency to 256 edges. The assertion a_start_wait of kpf_pcd_sched
+       checks the wait of 24 edges in every simulation.
+   * - PR-2
+     - Decoder at r = 3 or r = 5 with input valid in every cycle. A block is
+       only N/2 beats but still takes 192 cycles in an array, so the third
+       block found both input buffers full.
+     - medium
+     - Below r = 7 the interface specification requires complete blocks to
+       end at least 64 edges apart. At r = 7 this holds by construction.
+     - The assertion a_no_overwrite of kpf_pcd_in in every simulation. The
+       reduced-size SISO tests decode lines, not blocks, so no block-level
+       test runs below r = 7 yet.
+   * - PR-3
+     - Decoder at full rate. Loading an array at the first edge of its
+       window let the SISO read registers take lines of the old block, and
+       loading one edge earlier copied the input buffer before the last beat
+       was written.
+     - medium
+     - The array loads at the edge before its first window, and the load
+       wins over the last write-back of the block before. A block takes a
+       load edge only if its last beat was taken at an earlier edge.
+     - test_pcd_rate.RandomGaps and BurstLate1, in which blocks are loaded
+       at the edge right after their last beat (a wait of 1 edge), and
+       Burst tests whose block 1 ends at a load edge and waits for the next,
+       all compared bit for bit with the model.
+   * - PR-4
+     - The plan counted about 600,000 registers and left out the SISO
+       pipelines that carry R' of their lines to the W subtraction.
+     - low
+     - The plan counts about 800,000 registers.
+     - Not yet measured. Synthesis of the whole decoder is not built. The
+       units synthesized alone at r = 7 give 147,456 registers per array,
+       131,086 for the input buffers, 32,348 for the output stage and
+       10,188 per SISO.
+   * - PR-5
+     - Decoder, error-free block at full reliability. With W taken as the
+       soft output less R' at positions without a competitor, W grew
+       against the decision at positions that had a competitor in the
+       half-iteration before, and at half-iteration 7 the bit flipped. Every
+       clean block came out uncorrectable, and no alpha and beta table
+       reached an output BER of 1e-4.
+     - high
+     - A position without a competitor takes beta with the decision's sign
+       as its extrinsic value, as in the published algorithm, and the soft
+       output less R' applies only where a competitor exists.
+     - test_pcd_clean.CleanFullReliability and test_pcd_awgn, and the
+       coding performance run of make perf.
