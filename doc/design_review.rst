@@ -227,10 +227,8 @@ named here runs in ``make test``.
        pipelines that carry R' of their lines to the W subtraction.
      - low
      - The plan counts about 800,000 registers.
-     - Not yet measured. Synthesis of the whole decoder is not built. The
-       units synthesized alone at r = 7 give 147,456 registers per array,
-       131,086 for the input buffers, 32,348 for the output stage and
-       10,188 per SISO.
+     - Not yet measured. The decoder has no synthesis target yet, so no
+       make target reports its register count.
    * - PR-5
      - Decoder, error-free block at full reliability. With W taken as the
        soft output less R' at positions without a competitor, W grew
