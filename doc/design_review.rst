@@ -194,10 +194,10 @@ named here runs in ``make test``.
        array, with no minimum spacing. The wait is at most 24 cycles, and
        the output stage holds a decoded block up to 8 cycles behind the one
        before it.
-     - test_pcd_rate.BurstLate1, BurstLate8 and BurstLate16 (block 1 ending
-       1, 8 and 16 cycles late, then 200 blocks at full rate) and
-       test_pcd_rate.FullRate, which compare every block and hold each
-       latency to 256 edges. The assertion a_start_wait of kpf_pcd_sched
+     - test_pcd_burst.BurstLate1, BurstLate8 and test_pcd_rate.BurstLate16
+       (block 1 ending 1, 8 and 16 cycles late, then 200 blocks at full
+       rate) and test_pcd_rate.FullRate, which compare every block and hold
+       each latency to 256 edges. The assertion a_start_wait of kpf_pcd_sched
        checks the wait of 24 edges in every simulation.
    * - PR-2
      - Decoder at r = 3 or r = 5 with input valid in every cycle. A block is
@@ -218,10 +218,10 @@ named here runs in ``make test``.
      - The array loads at the edge before its first window, and the load
        wins over the last write-back of the block before. A block takes a
        load edge only if its last beat was taken at an earlier edge.
-     - test_pcd_rate.RandomGaps and BurstLate1, in which blocks are loaded
-       at the edge right after their last beat (a wait of 1 edge), and
-       Burst tests whose block 1 ends at a load edge and waits for the next,
-       all compared bit for bit with the model.
+     - test_pcd_rate.RandomGaps and test_pcd_burst.BurstLate1, in which blocks
+       are loaded at the edge right after their last beat (a wait of 1 edge),
+       and Burst tests whose block 1 ends at a load edge and waits for the
+       next, all compared bit for bit with the model.
    * - PR-4
      - The plan counted about 600,000 registers and left out the SISO
        pipelines that carry R' of their lines to the W subtraction.
