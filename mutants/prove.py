@@ -11,12 +11,15 @@ import run
 ROOT = run.ROOT
 
 # PROOFS
-# Unit top, registers left unmatched and induction depth of each mutant
-# whose verdict rests on this script.
+# Unit top, registers left unmatched, induction depth and file list of each
+# mutant whose verdict rests on this script.
 PROOFS = {
     # Both counters reach ARM_DELAY after four steps and run for at most
     # eight, so eight cycles of induction cover every start state.
-    "M19": ("kpf_lane_deskew", ["arm_wait_q"], 9),
+    "M19": ("kpf_lane_deskew", ["arm_wait_q"], 9, "kpf_rx_framer.f"),
+    # The fault changes a branch that the one before it always takes first,
+    # so the logic is the same and no induction is needed.
+    "M73": ("kpf_pcd_siso_chase", [], 1, "kpf_pc_decoder.f"),
 }
 
 # The unit is read as it is and with the mutant's line changed. Names that
@@ -45,8 +48,8 @@ equiv_status -assert
 """
 
 
-def sources(rtl):
-    names = [line.strip() for line in (ROOT / "rtl" / "kpf_rx_framer.f").read_text().splitlines()]
+def sources(rtl, file_list):
+    names = [line.strip() for line in (ROOT / "rtl" / file_list).read_text().splitlines()]
     return " ".join(str(rtl / Path(name).name) for name in names if name.endswith(".sv"))
 
 
@@ -61,7 +64,7 @@ def main():
     if args.id not in rows:
         print(f"error: no mutant {args.id} in {args.table}", file=sys.stderr)
         return 1
-    top, unmatched, depth = PROOFS[args.id]
+    top, unmatched, depth, file_list = PROOFS[args.id]
     folder = (args.out / f"{args.id}-proof").resolve()
     rtl = run.fresh_rtl(folder)
     gone = run.apply_fault(rows[args.id], rtl)
@@ -72,7 +75,7 @@ def main():
     script = folder / "prove.ys"
     script.write_text(SCRIPT.format(
         rtl=ROOT / "rtl", top=top, depth=depth,
-        gold_files=sources(ROOT / "rtl"), gate_files=sources(rtl),
+        gold_files=sources(ROOT / "rtl", file_list), gate_files=sources(rtl, file_list),
         renames="\n".join(f"rename {name} {name}_mutant" for name in unmatched)))
     log = folder / "prove.log"
     result = subprocess.run(["yosys", "-q", "-l", str(log), str(script)], check=False)

@@ -132,56 +132,66 @@ module kpf_pcd_array
   `KPF_COVER(c_write_at_load, wr_en_i && load_i)
 
   // ROWS AGAINST COLUMNS
-  // One position is followed through loads and writes of either kind, and
-  // every read of it by rows or columns must return its last value.
-  localparam int unsigned CHECK_ROW = 5;
-  localparam int unsigned CHECK_COL = 9 % N;
+  // A few positions are followed through loads and writes of either kind,
+  // and every read of one by rows or columns must return its last value.
+  // The second sits on row 0, whose positions a column write places first
+  // in its line.
+  localparam int unsigned CHECKS = 2;
+  localparam int unsigned CHECK_ROWS[CHECKS] = '{5, 0};
+  localparam int unsigned CHECK_COLS[CHECKS] = '{9 % N, N - 1};
 
-  logic [SOFT_W-1:0] check_soft_q;
-  logic [EXT_W-1:0] check_ext_q;
-  logic check_known_q;
-  logic check_by_row_q;
-  logic row_write_hit;
-  logic col_write_hit;
-  logic row_read_hit;
-  logic col_read_hit;
+  for (genvar check = 0; check < CHECKS; check++) begin : g_check
+    localparam int unsigned CHECK_ROW = CHECK_ROWS[check];
+    localparam int unsigned CHECK_COL = CHECK_COLS[check];
 
-  assign row_write_hit = wr_en_i && !load_i && !wr_col_i && (32'(wr_cycle_i) == CHECK_ROW / LINES);
-  assign col_write_hit = wr_en_i && !load_i && wr_col_i && (32'(wr_cycle_i) == CHECK_COL / LINES);
-  assign row_read_hit  = !rd_col_i && (32'(rd_cycle_i) == CHECK_ROW / LINES);
-  assign col_read_hit  = rd_col_i && (32'(rd_cycle_i) == CHECK_COL / LINES);
+    logic [SOFT_W-1:0] check_soft_q;
+    logic [EXT_W-1:0] check_ext_q;
+    logic check_known_q;
+    logic check_by_row_q;
+    logic row_write_hit;
+    logic col_write_hit;
+    logic row_read_hit;
+    logic col_read_hit;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      check_known_q  <= 1'b0;
-      check_by_row_q <= 1'b0;
-      check_soft_q   <= '0;
-      check_ext_q    <= '0;
-    end else if (load_i) begin
-      check_known_q  <= 1'b1;
-      check_by_row_q <= 1'b0;
-      check_soft_q   <= load_soft_i[CHECK_ROW][CHECK_COL];
-      check_ext_q    <= '0;
-    end else if (row_write_hit) begin
-      check_by_row_q <= 1'b1;
-      check_ext_q    <= wr_ext_i[CHECK_ROW%LINES][CHECK_COL];
-    end else if (col_write_hit) begin
-      check_by_row_q <= 1'b0;
-      check_ext_q    <= wr_ext_i[CHECK_COL%LINES][CHECK_ROW];
+    assign row_write_hit = wr_en_i && !load_i && !wr_col_i && (32'(wr_cycle_i) == CHECK_ROW / LINES);
+    assign col_write_hit = wr_en_i && !load_i && wr_col_i && (32'(wr_cycle_i) == CHECK_COL / LINES);
+    assign row_read_hit = !rd_col_i && (32'(rd_cycle_i) == CHECK_ROW / LINES);
+    assign col_read_hit = rd_col_i && (32'(rd_cycle_i) == CHECK_COL / LINES);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        check_known_q  <= 1'b0;
+        check_by_row_q <= 1'b0;
+        check_soft_q   <= '0;
+        check_ext_q    <= '0;
+      end else if (load_i) begin
+        check_known_q  <= 1'b1;
+        check_by_row_q <= 1'b0;
+        check_soft_q   <= load_soft_i[CHECK_ROW][CHECK_COL];
+        check_ext_q    <= '0;
+      end else if (row_write_hit) begin
+        check_by_row_q <= 1'b1;
+        check_ext_q    <= wr_ext_i[CHECK_ROW%LINES][CHECK_COL];
+      end else if (col_write_hit) begin
+        check_by_row_q <= 1'b0;
+        check_ext_q    <= wr_ext_i[CHECK_COL%LINES][CHECK_ROW];
+      end
     end
-  end
 
-  `KPF_ASSERT(a_col_read_after_write,
-              check_known_q && col_read_hit |-> rd_ext_o[CHECK_COL%LINES][CHECK_ROW] == check_ext_q)
-  `KPF_ASSERT(a_row_read_after_write,
-              check_known_q && row_read_hit |-> rd_ext_o[CHECK_ROW%LINES][CHECK_COL] == check_ext_q)
-  `KPF_ASSERT(
-      a_col_read_soft,
-      check_known_q && col_read_hit |-> rd_soft_o[CHECK_COL%LINES][CHECK_ROW] == check_soft_q)
-  `KPF_ASSERT(
-      a_row_read_soft,
-      check_known_q && row_read_hit |-> rd_soft_o[CHECK_ROW%LINES][CHECK_COL] == check_soft_q)
-  `KPF_COVER(c_col_read_of_row_write, check_known_q && check_by_row_q && col_read_hit)
+    `KPF_ASSERT(
+        a_col_read_after_write,
+        check_known_q && col_read_hit |-> rd_ext_o[CHECK_COL%LINES][CHECK_ROW] == check_ext_q)
+    `KPF_ASSERT(
+        a_row_read_after_write,
+        check_known_q && row_read_hit |-> rd_ext_o[CHECK_ROW%LINES][CHECK_COL] == check_ext_q)
+    `KPF_ASSERT(
+        a_col_read_soft,
+        check_known_q && col_read_hit |-> rd_soft_o[CHECK_COL%LINES][CHECK_ROW] == check_soft_q)
+    `KPF_ASSERT(
+        a_row_read_soft,
+        check_known_q && row_read_hit |-> rd_soft_o[CHECK_ROW%LINES][CHECK_COL] == check_soft_q)
+    `KPF_COVER(c_col_read_of_row_write, check_known_q && check_by_row_q && col_read_hit)
+  end
 `endif
 
 endmodule
