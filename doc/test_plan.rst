@@ -737,3 +737,65 @@ GID and enable of each slice in flops of its own, which synthesis leaves out.
 Verilator 5.052 takes ``$past`` of a signal declared in a generate loop from
 the first iteration of the loop, which a small example outside the design
 shows, so a check written with ``$past`` there fails under Verilator alone.
+
+Product-code decoder
+--------------------
+
+``kpf_pc_decoder`` is verified at its top level, at r = 7, by the pyuvm tests
+``dv/tests/test_pcd_*.py``, which run on its own file list and share one
+compiled top. A lock-step harness (``dv/env/kpf_pcd_env``) drives the input
+beats and the APB port and compares, at every edge, every output field and
+``irq_o`` with the model, and every APB completion with the register model.
+The model (``kpf_model.pcd_code``, ``pcd_predict`` and ``pcd_regs``) is
+written from the code and interface specifications. It predicts the exact
+load edge of every block, its exact first output beat, every decoded bit,
+flag, counter and interrupt. The model has its own pytest tests, among them
+the worked example of the code specification and a separate per-pattern
+reading of the line decoding. The SISO has a testbench of its own at r = 7
+and r = 5 (``dv/unit/pcd_siso_r7`` and ``pcd_siso_r5``) that compares every
+output line with the model's line decoder.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Feature
+     - Tests
+   * - Error-free blocks at full reliability, 100 at full input rate, no
+       correction and no flag
+     - test_pcd_clean.CleanFullReliability
+   * - AWGN where nearly every block is corrected, near the threshold and
+       past it
+     - test_pcd_awgn.AwgnCorrected, AwgnThreshold, AwgnPast
+   * - Full input rate for 200 blocks, random valid gaps, and block 1 ending
+       1, 8 and 16 cycles late followed by 200 blocks at full rate, with the
+       latency of every block held to 256 edges and the output rate measured
+     - test_pcd_rate.FullRate, RandomGaps, BurstLate16,
+       test_pcd_burst.BurstLate1, BurstLate8
+   * - Soft value corners: every reliability zero, ties in the least
+       reliable search and in the metrics, wrong bits at full reliability,
+       saturation of R' and W, single and double errors in a line, a
+       four-error square, a whole wrong row
+     - test_pcd_corners (all eight tests)
+   * - Each row of the error table, each followed by recovery at the next
+       start of block
+     - test_pcd_protocol (all five tests)
+   * - ALPHA and BETA written before, at and after load edges and during a
+       block's decoding
+     - test_pcd_tables.TablesAroundLoads, TablesRandomTiming
+   * - Each reset alone in mid-traffic, the first beat and the first APB
+       transfer after each reset, and a start from random register state
+     - test_pcd_resets (all three tests, RandomInitialState also from random
+       two-state values of every unit)
+   * - Register access types, reset values, PSLVERR, the wait state, clear
+       on read and W1C with an event at the same edge, irq with enables
+     - test_pcd_registers.RegisterAccess, CounterEvents, RandomAccesses
+   * - SISO lines at full rate and with gaps: random lines, corner lines,
+       single and double errors, and 8, 9 and 10 valid candidates (more
+       cannot occur, because at most 2 of the 8 patterns of even parity can
+       meet the syndrome)
+     - pcd_siso_r7 and pcd_siso_r5 (eight tests each)
+
+Counter saturation is checked in the register model's pytest tests only. The
+fastest way to count at the ports adds about 2,600 corrected bits per block,
+so reaching 2^32 would take about 1.7 million blocks.
