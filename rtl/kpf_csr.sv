@@ -66,35 +66,11 @@ module kpf_csr
 
   localparam int unsigned NUM_BANKS = 6;
 
-  // APB PHASES
-  logic access_q;  // second access cycle, pready high
+  // APB TRANSFER
   logic first_access;
   logic complete;
-
-  assign first_access = psel_i && penable_i && !access_q;
-  assign complete = psel_i && penable_i && access_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      access_q <= 1'b0;
-    end else begin
-      access_q <= first_access;
-    end
-  end
-
-  assign pready_o = access_q;
-
-  // A transfer held over from reset has its first access cycle at the edge
-  // that leaves reset, so the wait-state check starts one cycle later.
-  logic out_of_reset_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_of_reset_q <= 1'b0;
-    end else begin
-      out_of_reset_q <= 1'b1;
-    end
-  end
+  logic write_done;
+  logic read_clear;
 
   // ADDRESS DECODE
   bank_e bank;
@@ -190,7 +166,7 @@ module kpf_csr
   end
 
   logic global_write;
-  assign global_write = complete && pwrite_i && !write_refused && (bank == BANK_GLOBAL);
+  assign global_write = write_done && (bank == BANK_GLOBAL);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -270,7 +246,7 @@ module kpf_csr
   always_comb begin
     for (int index = 0; index < IRQ_REGS; index++) begin
       irq_clear[index] = '0;
-      if (complete && pwrite_i && !write_refused && (bank == BANK_GLOBAL) &&
+      if (write_done && (bank == BANK_GLOBAL) &&
           (global_offset == 6'(ADDR_IRQ_STATUS0[5:0] + 6'(8 * index)))) begin
         irq_clear[index] = pwdata_i;
       end
@@ -287,7 +263,7 @@ module kpf_csr
       for (int index = 0; index < IRQ_REGS; index++) begin
         // An event at the clearing edge wins over the clear.
         irq_status_q[index] <= (irq_status_q[index] & ~irq_clear[index]) | irq_event[index];
-        if (complete && pwrite_i && !write_refused && (bank == BANK_GLOBAL) &&
+        if (write_done && (bank == BANK_GLOBAL) &&
             (global_offset == 6'(ADDR_IRQ_STATUS0[5:0] + 6'(8 * index + 4)))) begin
           irq_enable_q[index] <= pwdata_i;
         end
@@ -302,9 +278,6 @@ module kpf_csr
   assign irq_o = irq_q;
 
   // COUNTERS
-  logic read_clear;
-  assign read_clear = first_access && !pwrite_i && mapped;
-
   logic [ NUM_LANES-1:0][31:0] biterr_count;
   logic [ NUM_LANES-1:0][31:0] loss_count;
   logic [NUM_GROUPS-1:0][31:0] skew_count;
@@ -468,55 +441,45 @@ module kpf_csr
     end
   end
 
-  // READ PIPELINE
-  // The first stage picks a word in every bank at the edge that ends the
-  // first access cycle, the same edge that clears a counter. The second
-  // stage picks the bank while pready is high.
-  logic [NUM_BANKS-1:0][31:0] bank_data_q;
-  bank_e bank_q;
-  logic error_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bank_data_q <= '0;
-      bank_q <= BANK_NONE;
-      error_q <= 1'b0;
-    end else if (first_access) begin
-      bank_data_q[BANK_GLOBAL] <= global_word[word_index];
-      bank_data_q[BANK_GROUP] <= group_word[word_index];
-      bank_data_q[BANK_LANE] <= lane_word[word_index];
-      bank_data_q[BANK_BITERR] <= biterr_count[word_index];
-      bank_data_q[BANK_LOSS] <= loss_count[word_index];
-      bank_data_q[BANK_SLOT] <= slot_word_value[{slot_index, slot_word}];
-      bank_q <= bank;
-      error_q <= !mapped;
-    end
-  end
+  // READ PATH
+  logic [NUM_BANKS-1:0][31:0] bank_word;
 
   always_comb begin
-    prdata_o = '0;
-    if (access_q && !pwrite_i && !error_q) begin
-      unique case (bank_q)
-        BANK_GLOBAL: prdata_o = bank_data_q[BANK_GLOBAL];
-        BANK_GROUP: prdata_o = bank_data_q[BANK_GROUP];
-        BANK_LANE: prdata_o = bank_data_q[BANK_LANE];
-        BANK_BITERR: prdata_o = bank_data_q[BANK_BITERR];
-        BANK_LOSS: prdata_o = bank_data_q[BANK_LOSS];
-        BANK_SLOT: prdata_o = bank_data_q[BANK_SLOT];
-        default: prdata_o = '0;
-      endcase
-    end
+    bank_word[BANK_GLOBAL] = global_word[word_index];
+    bank_word[BANK_GROUP]  = group_word[word_index];
+    bank_word[BANK_LANE]   = lane_word[word_index];
+    bank_word[BANK_BITERR] = biterr_count[word_index];
+    bank_word[BANK_LOSS]   = loss_count[word_index];
+    bank_word[BANK_SLOT]   = slot_word_value[{slot_index, slot_word}];
   end
 
-  assign pslverr_o = access_q && (pwrite_i ? write_refused : error_q);
+  // APB COMPLETER
+  kpf_apb_completer #(
+      .NUM_BANKS(NUM_BANKS)
+  ) u_apb (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .psel_i         (psel_i),
+      .penable_i      (penable_i),
+      .pwrite_i       (pwrite_i),
+      .bank_word_i    (bank_word),
+      .bank_i         (bank),
+      .mapped_i       (mapped),
+      .write_refused_i(write_refused),
+      .first_access_o (first_access),
+      .complete_o     (complete),
+      .write_o        (write_done),
+      .read_o         (read_clear),
+      .pready_o       (pready_o),
+      .prdata_o       (prdata_o),
+      .pslverr_o      (pslverr_o)
+  );
 
   // UNUSED
-  logic unused_prot;
-  assign unused_prot = ^pprot_i;
+  logic unused_inputs;
+  assign unused_inputs = ^{pprot_i, first_access};
 
   // CHECKS
-  `KPF_ASSERT(a_penable_after_setup, (psel_i && !penable_i) |=> (!psel_i || penable_i))
-  `KPF_ASSERT(a_one_wait_state, (first_access && out_of_reset_q) |=> (pready_o || !psel_i))
-  `KPF_ASSERT(a_stable_address, (psel_i && penable_i && access_q) |-> $stable(paddr_i))
+  `KPF_ASSERT(a_stable_address, complete |-> $stable(paddr_i))
 
 endmodule

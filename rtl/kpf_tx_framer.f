@@ -3,6 +3,7 @@ rtl/kpf_tx_pkg.sv
 rtl/kpf_reset_sync.sv
 rtl/kpf_csr_counter.sv
 rtl/kpf_csr_cfg.sv
+rtl/kpf_apb_completer.sv
 rtl/kpf_tx_csr.sv
 rtl/kpf_tx_cfg_sync.sv
 rtl/kpf_tx_timer.sv

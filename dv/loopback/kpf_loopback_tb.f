@@ -4,6 +4,7 @@ rtl/kpf_ram_1r1w.sv
 rtl/kpf_reset_sync.sv
 rtl/kpf_csr_counter.sv
 rtl/kpf_csr_cfg.sv
+rtl/kpf_apb_completer.sv
 rtl/kpf_csr.sv
 rtl/kpf_cfg_sync.sv
 rtl/kpf_am_lock.sv
