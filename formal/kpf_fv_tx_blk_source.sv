@@ -5,17 +5,18 @@ module kpf_fv_tx_blk_source
 #(
     parameter int unsigned SLOT = 0
 ) (
-    input logic                         clk_i,
-    input logic                         rst_ni,
-    input kpf_slice_cfg_t               slice_cfg_i,
-    input logic             [GID_W-1:0] gid_i,
-    input kpf_tx_slot_cfg_t             slot_cfg_i,
-    input logic                         live_en_i,
-    input logic             [BLK_W-1:0] blk_data_i,
-    input logic                         blk_valid_i,
-    input logic                         running_i,
-    input logic                         take_i,
-    input logic                         take_oh_i
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input kpf_slice_cfg_t                slice_cfg_i,
+    input logic             [ GID_W-1:0] gid_i,
+    input kpf_tx_slot_cfg_t              slot_cfg_i,
+    input logic                          live_en_i,
+    input logic             [ BLK_W-1:0] blk_data_i,
+    input logic                          blk_valid_i,
+    input logic                          running_i,
+    input logic             [MFAS_W-1:0] mfas_i,
+    input logic                          take_i,
+    input logic                          take_oh_i
 );
 
   `include "kpf_assert.svh"
@@ -35,6 +36,7 @@ module kpf_fv_tx_blk_source
       .blk_valid_i(blk_valid_i),
       .blk_ready_o(blk_ready),
       .running_i  (running_i),
+      .mfas_i     (mfas_i),
       .take_i     (take_i),
       .take_oh_i  (take_oh_i),
       .pay_blk_o  (),

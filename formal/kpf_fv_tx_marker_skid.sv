@@ -45,6 +45,7 @@ module kpf_fv_tx_marker_skid
       .pop_o       (pop),
       .running_o   (running),
       .word_o      (word),
+      .mfas_o      (),
       .level_o     (timer_level),
       .status_o    ()
   );

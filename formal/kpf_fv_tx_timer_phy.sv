@@ -44,6 +44,7 @@ module kpf_fv_tx_timer_phy
         .pop_o       (),
         .running_o   (running[slice]),
         .word_o      (word[slice]),
+        .mfas_o      (),
         .level_o     (level[slice]),
         .status_o    ()
     );

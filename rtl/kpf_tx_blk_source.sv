@@ -15,6 +15,7 @@ module kpf_tx_blk_source
     input logic blk_valid_i,
     output logic blk_ready_o,
     input logic running_i,
+    input logic [MFAS_W-1:0] mfas_i,  // timer's MFAS of the current frame
     input logic take_i,  // payload block taken at this edge
     input logic take_oh_i,  // OH block taken at this edge
     output logic [BLK_W-1:0] pay_blk_o,  // FIFO head, or the replacement block
@@ -62,8 +63,9 @@ module kpf_tx_blk_source
   assign pay_blk_o = have_blk ? head : TX_REPLACEMENT_BLOCK;
 
   // OH BLOCK
-  // The block of frame 0 is built in the first running cycle, and the block
-  // of every later frame at the take of the one before.
+  // The block of frame 0 is built in the first running cycle, with the
+  // timer's MFAS of that frame, and the block of every later frame at the
+  // take of the one before, with the MFAS of the frame after the timer's.
   logic              oh_built;
   logic              oh_build;
   logic [MFAS_W-1:0] oh_mfas;
@@ -71,7 +73,7 @@ module kpf_tx_blk_source
   logic [ MID_W-1:0] mid;
 
   assign oh_build = take_oh_i || (running_i && !oh_built);
-  assign next_mfas = oh_built ? oh_mfas + MFAS_W'(1) : TX_MFAS_START;
+  assign next_mfas = mfas_i + MFAS_W'(oh_built);
   assign mid = slot_cfg_i.mid_override ? slot_cfg_i.mid : MID_W'(SLOT) - MID_W'(slice_cfg_i.base);
 
   kpf_tx_oh_build u_oh_build (

@@ -50,34 +50,35 @@ module kpf_tx_framer
   );
 
   // CONFIGURATION
-  kpf_grp_cfg_t         [NUM_GROUPS-1:0]            csr_grp_cfg;
-  kpf_slice_cfg_t       [NUM_SLICES-1:0]            csr_slice_cfg;
-  kpf_tx_slot_cfg_t     [NUM_SLICES-1:0]            csr_slot_cfg;
-  logic                 [NUM_SLICES-1:0]            live_en;
-  kpf_grp_cfg_t         [NUM_GROUPS-1:0]            grp_cfg;
-  kpf_slice_cfg_t       [NUM_SLICES-1:0]            slice_cfg;
-  kpf_tx_slot_cfg_t     [NUM_SLICES-1:0]            slot_cfg;
+  kpf_grp_cfg_t         [NUM_GROUPS-1:0]             csr_grp_cfg;
+  kpf_slice_cfg_t       [NUM_SLICES-1:0]             csr_slice_cfg;
+  kpf_tx_slot_cfg_t     [NUM_SLICES-1:0]             csr_slot_cfg;
+  logic                 [NUM_SLICES-1:0]             live_en;
+  kpf_grp_cfg_t         [NUM_GROUPS-1:0]             grp_cfg;
+  kpf_slice_cfg_t       [NUM_SLICES-1:0]             slice_cfg;
+  kpf_tx_slot_cfg_t     [NUM_SLICES-1:0]             slot_cfg;
 
   // SLICE SIDE
-  logic                 [NUM_SLICES-1:0]            adv;
-  logic                 [NUM_SLICES-1:0]            pop;
-  logic                 [NUM_SLICES-1:0]            running;
-  kpf_tx_word_t         [NUM_SLICES-1:0]            word;
-  logic                 [NUM_SLICES-1:0][      1:0] timer_level;
-  kpf_tx_slice_status_t [NUM_SLICES-1:0]            slice_status;
+  logic                 [NUM_SLICES-1:0]             adv;
+  logic                 [NUM_SLICES-1:0]             pop;
+  logic                 [NUM_SLICES-1:0]             running;
+  kpf_tx_word_t         [NUM_SLICES-1:0]             word;
+  logic                 [NUM_SLICES-1:0][MFAS_W-1:0] mfas;
+  logic                 [NUM_SLICES-1:0][       1:0] timer_level;
+  kpf_tx_slice_status_t [NUM_SLICES-1:0]             slice_status;
 
   // SLOT SIDE
-  logic                 [NUM_SLICES-1:0]            take;
-  logic                 [NUM_SLICES-1:0]            take_oh;
-  logic                 [NUM_SLICES-1:0][BLK_W-1:0] pay_blk;
-  logic                 [NUM_SLICES-1:0][BLK_W-1:0] oh_blk;
-  kpf_tx_chunk_t        [NUM_SLICES-1:0]            chunk;
-  kpf_tx_slot_status_t  [NUM_SLICES-1:0]            slot_status;
-  kpf_tx_slot_event_t   [NUM_SLICES-1:0]            slot_event;
+  logic                 [NUM_SLICES-1:0]             take;
+  logic                 [NUM_SLICES-1:0]             take_oh;
+  logic                 [NUM_SLICES-1:0][ BLK_W-1:0] pay_blk;
+  logic                 [NUM_SLICES-1:0][ BLK_W-1:0] oh_blk;
+  kpf_tx_chunk_t        [NUM_SLICES-1:0]             chunk;
+  kpf_tx_slot_status_t  [NUM_SLICES-1:0]             slot_status;
+  kpf_tx_slot_event_t   [NUM_SLICES-1:0]             slot_event;
 
   // LANE SIDE
-  kpf_tx_lane_pay_t     [ NUM_LANES-1:0]            lane_pay;
-  logic                 [ NUM_LANES-1:0][      1:0] marker_level;
+  kpf_tx_lane_pay_t     [ NUM_LANES-1:0]             lane_pay;
+  logic                 [ NUM_LANES-1:0][       1:0] marker_level;
 
   // REGISTERS
   kpf_tx_csr u_csr (
@@ -130,6 +131,7 @@ module kpf_tx_framer
         .pop_o       (pop[slice]),
         .running_o   (running[slice]),
         .word_o      (word[slice]),
+        .mfas_o      (mfas[slice]),
         .level_o     (timer_level[slice]),
         .status_o    (slice_status[slice])
     );
@@ -147,6 +149,7 @@ module kpf_tx_framer
         .blk_valid_i(blk_valid_i[slice]),
         .blk_ready_o(blk_ready_o[slice]),
         .running_i  (running[slice]),
+        .mfas_i     (mfas[slice]),
         .take_i     (take[slice]),
         .take_oh_i  (take_oh[slice]),
         .pay_blk_o  (pay_blk[slice]),
@@ -206,10 +209,13 @@ module kpf_tx_framer
                     running[slice] |-> (word[slice] == word[home]))
     `KPF_ASSERT_CLK(a_phy_level_equal, clk_i, rst_dp_n,
                     running[slice] |-> (timer_level[slice] == timer_level[home]))
+    `KPF_ASSERT_CLK(a_phy_mfas_equal, clk_i, rst_dp_n,
+                    running[slice] |-> (mfas[slice] == mfas[home]))
 
-    // The slot counts its own OH blocks, so the timer's MFAS cross-checks it
+    // The OH block is built one frame ahead, so the block taken must still
+    // carry the frame the timer is in
     `KPF_ASSERT_CLK(a_oh_mfas_timer, clk_i, rst_dp_n,
-                    take_oh[slice] |-> (oh_blk[slice][OH_MFAS_LSB+:MFAS_W] == word[slice].mfas))
+                    take_oh[slice] |-> (oh_blk[slice][OH_MFAS_LSB+:MFAS_W] == mfas[slice]))
   end
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_check_lane

@@ -31,7 +31,6 @@ package kpf_tx_pkg;
     logic [MK_IDX_W-1:0] mk_first;  // index of the first marker symbol in the word
     logic [PAY_W-1:0] payload;  // payload symbols per lane (n)
     logic [COUNT_W-1:0] count;  // marker count of the current period
-    logic [MFAS_W-1:0] mfas;  // MFAS of the frame the payload belongs to
   } kpf_tx_word_t;
 
   // Instance chunk of one advance: 4n symbols in instance order, symbol 0

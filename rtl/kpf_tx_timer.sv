@@ -14,6 +14,7 @@ module kpf_tx_timer
     output logic                                  pop_o,         // lane 0 of the PHY takes a word
     output logic                                  running_o,     // high from cycle S+1
     output kpf_tx_word_t                          word_o,        // stage T1
+    output logic                 [    MFAS_W-1:0] mfas_o,        // MFAS of the current frame
     output logic                 [           1:0] level_o,       // copy of the skid level c
     output kpf_tx_slice_status_t                  status_o
 );
@@ -254,7 +255,6 @@ module kpf_tx_timer
     word_d.mk_lead  = marker_lead;
     word_d.mk_first = marker_lead ? pos_low : '0;
     word_d.count    = marker_tail ? count_q + COUNT_W'(1) : count_q;
-    word_d.mfas     = mfas_q;
 
     if (marker_only) begin
       word_d.payload = '0;
@@ -326,6 +326,7 @@ module kpf_tx_timer
   assign pop_o               = pop;
   assign running_o           = running_q;
   assign level_o             = level_q;
+  assign mfas_o              = mfas_q;
   assign status_o.running    = running_q;
   assign status_o.mismatch   = mismatch_q;
   assign status_o.slip_alarm = alarm_q;
