@@ -1,10 +1,13 @@
+import logging
 import random
 from dataclasses import dataclass, field
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, Lock, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, Lock, Timer
+from cocotbext.apb import Apb4Bus, ApbMaster
 
+from kpf_env.apb import SIGNALS, ApbMonitor
 from kpf_env.base_test import mixed_seed, run_seed
 from kpf_env.decoder import DecoderFront
 from kpf_env.regs import GroupStatus, LaneStatus, SlotStatus, address_of, grp_cfg
@@ -79,57 +82,51 @@ class Setup:
 
 
 # APB
+class PrefixedPort:
+    """One prefixed APB port of the testbench under the port names of a single block."""
+
+    def __init__(self, dut, prefix):
+        self.dut = dut
+        self.prefix = prefix
+
+    def __getattr__(self, name):
+        if name == "clk_i":
+            return self.dut.clk_i
+        return getattr(self.dut, f"{self.prefix}_{name}")
+
+
 class ApbPort:
-    """APB4 master on one prefixed port, driving after the rising edge and sampling at the falling edge."""
+    """cocotbext-apb master on one prefixed port, with the environment's transfer monitor."""
 
     def __init__(self, dut, prefix, errors):
         self.dut = dut
         self.name = prefix
         self.errors = errors
         self.lock = Lock()
-        self.signal = {name: getattr(dut, f"{prefix}_{name}") for name in (
-            "psel_i", "penable_i", "pwrite_i", "paddr_i", "pwdata_i", "pstrb_i", "pprot_i",
-            "pready_o", "pslverr_o", "prdata_o")}
+        bus = Apb4Bus(dut, prefix, signals=SIGNALS, optional_signals={})
+        # The master logs a banner at INFO while it is built.
+        host_log = logging.getLogger("cocotb.apb_host")
+        host_log.disabled = True
+        self.master = ApbMaster(bus, dut.clk_i, timeout_max=2000)
+        host_log.disabled = False
+        self.master.log.setLevel(logging.WARNING)
+        self.monitor = ApbMonitor(PrefixedPort(dut, prefix), errors)
 
-    def idle(self):
-        for name in ("psel_i", "penable_i", "pwrite_i", "paddr_i", "pwdata_i", "pprot_i"):
-            self.signal[name].value = 0
-        self.signal["pstrb_i"].value = 0xF
+    def start(self):
+        cocotb.start_soon(self.monitor.run())
 
     async def transfer(self, address, value=None):
         """One transfer, a write when value is given. Returns (rdata, slverr)."""
-        signal = self.signal
         async with self.lock:
-            await RisingEdge(self.dut.clk_i)
-            signal["psel_i"].value = 1
-            signal["penable_i"].value = 0
-            signal["pwrite_i"].value = int(value is not None)
-            signal["paddr_i"].value = address
-            signal["pwdata_i"].value = value or 0
-            signal["pstrb_i"].value = 0xF
-            await RisingEdge(self.dut.clk_i)
-            signal["penable_i"].value = 1
-            waits = 0
-            while True:
+            count_before = len(self.monitor.transfers)
+            if value is None:
+                await self.master.read(address)
+            else:
+                await self.master.write(address, value)
+            while len(self.monitor.transfers) <= count_before:
                 await FallingEdge(self.dut.clk_i)
-                ready, ready_x = read_packed(signal["pready_o"])
-                if ready_x:
-                    self.errors(f"{self.name}: pready_o unknown in an access to 0x{address:03x}")
-                if ready:
-                    break
-                waits += 1
-                if waits > 2000:
-                    raise AssertionError(f"{self.name}: no pready_o for the access to 0x{address:03x}")
-            rdata, _ = read_packed(signal["prdata_o"])
-            slverr, slverr_x = read_packed(signal["pslverr_o"])
-            await RisingEdge(self.dut.clk_i)
-            signal["psel_i"].value = 0
-            signal["penable_i"].value = 0
-        if slverr_x:
-            self.errors(f"{self.name}: pslverr_o unknown at the end of the access to 0x{address:03x}")
-        if waits != 1:
-            self.errors(f"{self.name}: access to 0x{address:03x} took {waits} wait states")
-        return rdata, bool(slverr)
+            done = self.monitor.transfers[count_before]
+        return done.rdata, done.slverr
 
     async def read(self, address):
         rdata, slverr = await self.transfer(address)
@@ -321,8 +318,6 @@ class Loopback:
         dut = self.dut
         for name in ("tx_rst_ni", "tx_preset_ni", "rx_rst_ni", "rx_preset_ni"):
             getattr(dut, name).value = 0
-        self.tx.idle()
-        self.rx.idle()
         dut.lane_ready_i.value = self.ready
         self.drive_lane_settings()
         dut.blk_valid_i.value = 0
@@ -335,6 +330,8 @@ class Loopback:
         dut.clk_i.value = 0
         await Timer(CLOCK_PERIOD_PS, "ps")
         Clock(dut.clk_i, CLOCK_PERIOD_PS, unit="ps").start(start_high=False)
+        self.tx.start()
+        self.rx.start()
         await ClockCycles(dut.clk_i, 8)
         for name in ("tx_rst_ni", "tx_preset_ni", "rx_rst_ni", "rx_preset_ni"):
             getattr(dut, name).value = 1
