@@ -47,7 +47,7 @@ UNITS = {
     "inst_align": (["kpf_inst_align.sv", "kpf_inst_align_fifo.sv", "kpf_inst_align_grp.sv"],
                    "unit/inst_align/test_inst_align:member_loss",
                    "unit/inst_align/test_inst_align:bonded_groups"),
-    "csr": (["kpf_csr.sv", "kpf_csr_cfg.sv", "kpf_csr_counter.sv"],
+    "csr": (["kpf_csr.sv", "kpf_csr_cfg.sv", "kpf_csr_counter.sv", "kpf_apb_completer.sv"],
             "top/test_bringup_100g:BringupM4",
             "top/test_bringup_100g:BringupM4"),
 }
