@@ -132,9 +132,9 @@ cycles after the enable on both.
 
 The RTL then changed twice more: the slot FIFOs of the instance alignment,
 and the row pads of the lane deskew with the pad line of the gearbox. On the
-netlist of the current RTL (484,028 cells, 102,425 registers, 193 macros),
-``make pnr`` ran ``make gate`` with two simulator threads a check, beside the
-unit layouts. The reset check passed, with 3,829 cycles, no unknown output
+netlist of the RTL of release 1.0 (484,028 cells, 102,425 registers, 193
+macros), ``make pnr`` ran ``make gate`` with two simulator threads a check,
+beside the unit layouts. The reset check passed, with 3,829 cycles, no unknown output
 sample and RUN 2,322 cycles after the enable, in 38 min of simulation. The
 bring-up passed with 3,292 blocks compared, none lost, duplicated or corrupt,
 every one at the fixed latency of 25 cycles, starting at cycle 2,700 with
@@ -143,6 +143,18 @@ MFAS 77, in 66 min of simulation. The summary read both results (2 passed,
 2,700 and compares 3,292 blocks. The earlier netlists started a cycle sooner
 with one block more, because a block then left 23 to 25 cycles after its
 time.
+
+After release 1.0, kpf_csr took the APB completer it shares with the
+transmitter, and the reset check moved into the bench it shares with the
+transmitter's. We then ran ``make gate`` again on the netlist of that RTL
+(483,826 cells, 102,425 registers, 193 macros), with two simulator threads a
+check on a machine loaded by other runs. Both checks passed with the same
+figures as on release 1.0. The bring-up compared 3,292 blocks, none lost,
+duplicated or corrupt, every one at 25 cycles, from cycle 2,700 with MFAS 77,
+in 80 min of simulation. The reset check ran 3,829 cycles with no unknown
+output sample and RUN 2,322 cycles after the enable, in 41 min of
+simulation. ``make gate-rtl`` on the same RTL gave the same figures in 19 s
+and 10 s of simulation.
 
 A netlist run held about 6.4 GB of memory and simulated about 2 cycles a
 second. ``GATE_NETLIST`` can name another netlist with the same ports, such
@@ -235,10 +247,13 @@ where the internal resets take hold.
 Results
 ~~~~~~~
 
-Each check was last run with seed 1 on the RTL of release 1.0, on two
-simulator threads of a shared machine, by ``make gate-tx`` (within
-``make pnr-tx``) and ``make gate-tx-rtl``. The netlist gave the same cycle
-counts as the RTL in both checks.
+Each check was last run with seed 1 by ``make gate-tx`` and
+``make gate-tx-rtl``, the netlist on two simulator threads of a shared
+machine. The RTL was the one in which the register block uses the APB
+completer shared with the receiver and the OH blocks take their MFAS from
+the timer, and its netlist has 140,036 cells with 29,531 registers. The reset
+check ran through the bench it shares with the receiver. The netlist gave
+the same figures as the RTL in both checks, and the same as on release 1.0.
 
 .. list-table::
    :header-rows: 1
@@ -250,15 +265,15 @@ counts as the RTL in both checks.
      - passed, 1,298 cycles compared with no lane word, ready or interrupt
        error, latency 9 to 13 cycles over 627 blocks accepted after the
        start and 11 to 14 cycles from the start over the 4 accepted before
-       it, under 1 s of simulation
-     - passed, the same figures, 105 s of simulation
+       it, 2 s of simulation
+     - passed, the same figures, 204 s of simulation
    * - ``test_tx_reset_x.reset_from_x``
      - passed, 1,576 cycles, no unknown sample, running 36 cycles after the
-       enable and 39 after the ``rst_ni`` pulse, 564 blocks accepted, under
-       1 s of simulation
-     - passed, the same figures, 155 s of simulation
+       enable and 39 after the ``rst_ni`` pulse, 564 blocks accepted, 2 s of
+       simulation
+     - passed, the same figures, 296 s of simulation
 
-``make gate-tx`` took 5 minutes with the netlist already built. Synthesis
-of the netlist, when it is needed, adds under a minute. ``make pnr-tx`` ran the same two
-checks on the same netlist with the same results. The routed unit netlists
-and the other top-level transmitter tests were not run at gate level.
+``make gate-tx`` took under 10 minutes once the netlist was built, beside
+other runs. Synthesis of the netlist, when it is needed, adds about 5
+minutes on a loaded machine. The routed unit netlists and the other
+top-level transmitter tests were not run at gate level.

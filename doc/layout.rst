@@ -169,8 +169,11 @@ The figures are from two runs of ``make pnr-tx`` with ``PNR_CORES=2``, on a
 machine shared with other jobs. The first ran before the VERSION register
 went to 1.0, one unit at a time. The second ran on the RTL of release 1.0,
 four units at a time, and gave the same figures for every unit but
-kpf_tx_csr, whose row is from that run. The RTL has since changed only in
-simulation checks, which synthesis leaves out. Every unit passed, and so did both gate-level runs.
+kpf_tx_csr, whose row is from a third run of that unit alone
+(``build/pnr/tx_csr/equivalence.done``) after its APB phases and read
+registers moved into kpf_apb_completer. kpf_tx_timer and kpf_tx_blk_source
+have since changed for the MFAS of the OH blocks and were not laid out
+again. Every unit passed, and so did both gate-level runs.
 Slack is in ps and the times are in seconds. Cells and area
 leave out fill, decap and tap cells, so the cell counts include the hold
 buffers.
@@ -239,15 +242,15 @@ buffers.
      - equivalent
      - 1, 50, 1
    * - tx_csr
-     - 14,161
-     - 2,016.0
-     - 98.4
-     - 52.0
-     - 481.4
-     - 11.7
+     - 14,184
+     - 2,016.6
+     - 80.9
+     - 56.0
+     - 477.9
+     - 14.7
      - 0
      - equivalent
-     - 2, 78, 7
+     - 7, 159, 13
    * - tx_cfg_sync
      - 5,134
      - 621.7
@@ -287,7 +290,7 @@ Notes on the transmitter
 - The worst setup path of kpf_tx_csr runs from ``pwdata_i`` to
   ``pslverr_o`` without a register, because the refusal of a write depends
   on its address and data. With 660 ps of input and of output delay it keeps
-  98.4 ps at WC. Synthesis of the full transmitter estimates 38.5 ps for the
+  80.9 ps at WC. Synthesis of the full transmitter estimates 5.0 ps for the
   same kind of path, the least margin in the block.
 - We also ran ``make BUILD=build-pnr PNR_CORES=2 PNR_GATE=0
   PNR_UNITS=oh_extract pnr`` after the change of the rules, to see a
