@@ -1,15 +1,17 @@
-# Kapfenberg-FRM client framers
+# Kapfenberg-FRM client framers and line decoder
 
-This repository holds the two group framers of the client side of an 800G
-metro transponder, each a block of its own with its own top, file list,
-register map, interface specification and tests. Both speak one line format
-of our own (doc/format.rst), which claims conformance to no ITU-T
-recommendation.
+This repository holds blocks of an 800G metro transponder: the two group
+framers of the client side and the product-code decoder of the line side,
+each a block of its own with its own top, file list, register map, interface
+specification and tests. The framers speak one line format of our own
+(doc/format.rst), and the decoder corrects a product code of our own
+(doc/pcd_code.rst). Neither claims conformance to an ITU-T recommendation.
 
 | Block | Top and file list | Interface specification | Register header |
 |---|---|---|---|
 | Receive group framer | `kpf_rx_framer`, `rtl/kpf_rx_framer.f` | doc/interface.rst | `sw/kpf_rx_framer_regs.h` |
 | Transmit group framer | `kpf_tx_framer`, `rtl/kpf_tx_framer.f` | doc/tx_interface.rst | `sw/kpf_tx_framer_regs.h` |
+| Product-code decoder | `kpf_pc_decoder`, `rtl/kpf_pc_decoder.f` | doc/pcd_interface.rst, with the code in doc/pcd_code.rst | `sw/kpf_pc_decoder_regs.h` |
 
 ## Receive group framer
 
@@ -82,16 +84,56 @@ on the 450 MHz core clock.
 - Registers, saturating clear-on-read counters, W1C interrupts and the
   receiver's two reset domains with blocking flags.
 
+## Product-code decoder
+
+`kpf_pc_decoder` is the line-side soft-decision FEC decoder. It takes blocks
+of an eH(128,120) x eH(128,120) product code as 4-bit soft values, decodes
+each with four iterations of Chase-Pyndiah decoding on its rows and columns,
+and delivers the 14,400 information bits of each block with an
+uncorrectable flag, on the 450 MHz core clock with APB registers. It is
+usable without the framers. doc/pcd_code.rst gives the code and the
+decoding arithmetic bit for bit, and doc/pcd_interface.rst the ports,
+schedule, registers and resets.
+
+```
+ soft 2x128x4 --> kpf_pcd_in --> input buffers (2) --> kpf_pcd_array (x3) <==> kpf_pcd_siso (x16) --> kpf_pcd_out --> bits 2x120
+                                                              ^                     ^                       ^
+                                                              +------------- kpf_pcd_sched: windows, starts, alpha/beta
+ APB <--> kpf_pcd_csr: enable, alpha and beta tables, counters, status, irq
+```
+
+### Features
+
+- Blocks of 64 beats of two rows with valid and a start flag, no ready, at
+  full input rate: one block per 64 cycles, 101.25 Gb/s of information.
+- Two input buffers, three arrays of R and W in flops, and a bank of 16
+  SISOs that serves the arrays in windows of 8 cycles, rows in even and
+  columns in odd half-iterations.
+- A SISO of 16 pipeline stages: R' with alpha, the 4 least reliable
+  positions by a pipelined tree, 16 test patterns, the decision, the
+  competitors at the at most 12 positions that can have one, and W with
+  beta elsewhere.
+- Starts at the next window of any free array, at most 24 cycles after a
+  block's last beat, and alpha and beta latched per block at its start.
+- Output by rows, 60 beats in consecutive cycles, with the uncorrectable
+  flag from row checks ready before the first beat, and blocks in arrival
+  order.
+- Protocol errors, enable changes, saturating clear-on-read counters, W1C
+  interrupts, and the framers' two reset domains with blocking flags.
+- The code size r is a parameter (3, 5 or 7) for unit tests and proofs. The
+  top-level tests run at r = 7.
+
 ## Layout
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | SystemVerilog sources and the file lists `kpf_rx_framer.f` and `kpf_tx_framer.f` |
-| `dv/model/` | transaction-level reference model of both blocks (Python) |
-| `dv/env/` | pyuvm environments, `kpf_env` for the receiver and the lock-step `kpf_tx_env` for the transmitter |
-| `dv/tests/` | top-level cocotb tests (`test_tx_*` for the transmitter) and the model's own tests |
+| `rtl/` | SystemVerilog sources and the file lists `kpf_rx_framer.f`, `kpf_tx_framer.f` and `kpf_pc_decoder.f` |
+| `dv/model/` | transaction-level reference model of the three blocks (Python), with the decoder's floating-point reference |
+| `dv/env/` | pyuvm environments, `kpf_env` for the receiver, the lock-step `kpf_tx_env` for the transmitter and `kpf_pcd_env` for the decoder |
+| `dv/tests/` | top-level cocotb tests (`test_tx_*` for the transmitter, `test_pcd_*` for the decoder) and the model's own tests |
 | `dv/loopback/` | testbench that sends the transmitter's lanes into the receiver |
-| `dv/unit/` | unit testbenches of marker lock, deinterleave and instance alignment |
+| `dv/unit/` | unit testbenches of marker lock, deinterleave, instance alignment and the decoder's SISO |
+| `dv/perf/` | the decoder's coding performance run on the model |
 | `dv/gate/` | RAM macro model and the reset check of the gate-level runs |
 | `doc/` | format, interface, design review, test plan, layout and gate-level notes |
 | `sw/` | register header for software |
@@ -104,10 +146,19 @@ on the 450 MHz core clock.
 ## Running
 
 The test command is `make lint test elab`, which `.ci/run` calls after
-installing the Python packages. It lints, tests and elaborates both blocks.
-CI also runs `make formal`, `make coverage`, `make coverage-check` and
+installing the Python packages. It lints, tests and elaborates the three
+blocks. CI also runs `make formal`, `make coverage`, `make coverage-check` and
 `make mutants`. `make test-tx` runs the transmitter's modules and the
-loopback alone. `make synth` and `make synth-tx` synthesize and time each
+loopback alone, and `make test-pcd` the decoder's modules and its SISO
+testbenches. `make perf` measures the decoder's coding performance on the
+model, outside CI, in about 8 minutes.
+
+CI aims at half an hour but takes longer. On a machine of 8 cores, shared
+with two proof runs, `.ci/run` took 43 minutes up to `make coverage-check`
+and `make mutants` about 5 more. The decoder's modules simulate the
+full-size top, and test_pcd_rate and test_pcd_burst, with 200 blocks after
+each burst, end the `make test` step about 10 minutes after the framers'
+modules. `make synth` and `make synth-tx` synthesize and time each
 block at full size. `make pnr` and `make pnr-tx` are the release checks of
 layout, equivalence and gate-level runs (doc/layout.rst and
 doc/gate_level.rst), and they run outside CI. tools/README.rst gives the tool
@@ -131,20 +182,23 @@ own seeds.
 | Latency, lane input to block output, excluding the decoder port | at most 64 cycles | 25 cycles for every compared block in every test, the fixed value of the interface specification | `make test` (test_latency, test_bringup_100g, test_lane_side, test_full_load) |
 | Lock time after the last lane turns valid, m = 4 | four marker periods (693 cycles) | 647 to 656 cycles | `make test` (test_bringup_100g, test_lane_side) |
 | Blocks lost or duplicated at full load, every PHY kind | none | none | `make test` (test_full_load) |
-| Cells, registers, macros (full size, slow corner) | | 484,028 cells, 102,425 registers, 193 fakeregfile_128x64 | `make synth` |
-| Setup slack at 450 MHz (2222 ps), layout estimate | at least 0 | +13.7 ps (kpf_lane_deskew, armed_q to a lane FIFO's RAM count), +20.7 ps paddr_i to pslverr_o | `make synth` |
-| Setup slack at 450 MHz, ideal clock, every unit | at least 0 | +5.2 ps worst (kpf_lane_deskew), kpf_csr +27.3 ps, kpf_inst_align +142.0 ps | `make synth` |
-| Line and branch coverage | 90% each | 99.8% lines (1804/1807), 97.8% branches (3544/3623), 175 of 175 cover-point bins | `make coverage coverage-check` |
+| Cells, registers, macros (full size, slow corner) | | 483,826 cells, 102,425 registers, 193 fakeregfile_128x64 | `make synth` |
+| Setup slack at 450 MHz (2222 ps), layout estimate | at least 0 | +18.4 ps paddr_i to pslverr_o, +54.4 ps (kpf_lane_deskew, armed_q to a lane FIFO's RAM count) | `make synth` |
+| Setup slack at 450 MHz, ideal clock, every unit | at least 0 | not met: -13.9 ps worst (kpf_lane_deskew, armed_q to a lane FIFO's RAM count), kpf_csr +161.5 ps, kpf_inst_align +194.7 ps (see the known issues) | `make synth` |
+| Line and branch coverage | 90% each | 99.8% lines (1802/1805), 97.8% branches (3548/3627), 175 of 175 cover-point bins | `make coverage coverage-check` |
 | Proofs at small sizes | deskew release, lane map permutation, instance FIFO order | all proven, depths in formal/, the deskew alignment alarm proven unreachable from legal lane inputs, and the gearbox pad line proven to keep every block, its order and its pad | `make formal` |
-| Mutants | every one killed or proven equivalent, at most two waived | 30 rows (M06 left with its line, M31 drawn in its place): 29 killed, 5 of them by another existing test named in the table, M19 proven equivalent, none waived | `make mutants` |
-| Gate-level runs of the synthesized netlist | one top-level test passes, every control output known after reset | both passed on the netlist of this RTL: bring-up at m = 4 with 3,292 blocks compared, none lost, duplicated or corrupt, each at 25 cycles, and the reset check with no unknown output (doc/gate_level.rst) | `make gate` (part of `make pnr`) |
+| Mutants | every one killed or proven equivalent, at most two waived | 29 rows (M06 left with its line, M31 drawn in its place, and M01 left with its line when the read registers moved into kpf_apb_completer): 28 killed, 5 of them by another existing test named in the table, M19 proven equivalent, none waived | `make mutants` |
+| Gate-level runs of the synthesized netlist | one top-level test passes, every control output known after reset | both passed on the netlist of this RTL: bring-up at m = 4 with 3,292 blocks compared, none lost, duplicated or corrupt, each at 25 cycles, and the shared reset check with no unknown output (doc/gate_level.rst) | `make gate` (part of `make pnr`) |
 | Top-level modules at another SEED | | SEED 2: 120 tests passed, none failed, every compared block at 25 cycles | `make test SEED=2` (top-level modules) |
 
 Layout at 450 MHz, every unit at the WC and BC corners. Slack is in ps, and
 cells and area leave out fill, decap and tap cells. doc/layout.rst says why
 each unit runs at its size. Every unit has every net routed. The rows come
-from one `make pnr` run on the RTL of this commit, taken before one comment
-of kpf_deinterleave_gearbox was reworded (no logic changed since).
+from one `make pnr` run on the RTL of release 1.0, taken before one comment
+of kpf_deinterleave_gearbox was reworded. The kpf_csr row is newer. That unit
+was laid out again alone, with its own target, after its APB phases and read
+registers moved into kpf_apb_completer. No other receiver unit has changed
+since.
 
 | Unit | Size | Cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Target |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -155,7 +209,7 @@ of kpf_deinterleave_gearbox was reworded (no logic changed since).
 | kpf_deinterleave | full | 13,191 | 1904.4 | 741.0 | 47.7 | 1170.9 | 9.8 | 0 | equivalent | `make pnr` |
 | kpf_oh_extract | full | 4,746 | 715.5 | 546.8 | 31.6 | 1154.2 | 5.5 | 0 | equivalent | `make pnr` |
 | kpf_inst_align | SLICES=2, FIFO_DEPTH=128, LAG_MAX=128 | 22,863 | 5469.9 | 125.9 | 40.5 | 874.9 | 8.9 | 0 | equivalent | `make pnr` |
-| kpf_csr | full | 28,672 | 3863.2 | 35.3 | 56.3 | 457.3 | 17.9 | 0 | equivalent | `make pnr` |
+| kpf_csr | full | 28,442 | 3847.2 | 53.1 | 56.4 | 462.8 | 17.0 | 0 | equivalent | `build/pnr/csr/equivalence.done` |
 | kpf_cfg_sync | full | 2,898 | 341.0 | 1253.4 | 20.0 | 1383.0 | 11.0 | 0 | equivalent | `make pnr` |
 | kpf_reset_sync | full | 11 | 1.4 | 1309.7 | 16.2 | 1412.9 | 11.3 | 0 | equivalent | `make pnr` |
 
@@ -167,17 +221,20 @@ of kpf_deinterleave_gearbox was reworded (no logic changed since).
 | Lane words with ready high on every lane | a new word on every lane in every cycle, no underrun while valid is high | every lane word equal to the model in every cycle, none missing, no underrun, every PHY kind and NPHY 1 to 8 | `make test` (test_tx_full_load) |
 | Lane words, ready, irq against the model | every lane word, every cycle | 58 tests passed (the `test_tx_*` modules, their run from random start values and the loopback), none failed, with every lane word, `blk_ready_o` and `irq_o` compared in every cycle | `make test` (test_tx_* modules) |
 | Loopback into the receiver | every lane locks, 20 frames per instance equal, IDs and diagnostic bits captured, no alarm | 3 of 3 passed: 4 x 200G, a mix filling all 32 lanes, staggered PHY readies | `make test` (loopback/test_loopback) |
-| Cells, registers (full size, slow corner) | | 141,474 cells, 29,531 registers | `make synth-tx` |
-| Setup slack at 450 MHz (2222 ps), full size | at least 0 | +81.1 ps ideal clock and +38.5 ps layout estimate, both from the APB inputs to pslverr_o, every unit +191.8 ps or more on the ideal clock | `make synth-tx` |
+| Cells, registers (full size, slow corner) | | 140,036 cells, 29,531 registers | `make synth-tx` |
+| Setup slack at 450 MHz (2222 ps), full size | at least 0 | +100.0 ps ideal clock and +5.0 ps layout estimate, both from pwdata_i to pslverr_o, every unit +198.7 ps or more on the ideal clock | `make synth-tx` |
 | Proofs at small sizes | gearbox order and marker emptiness, timers of a PHY equal, skid bounds, no block taken while disabled | all proven by k-induction at depth 2 (doc/test_plan.rst, Transmitter) | `make formal` |
 | Mutants | every one killed or proven equivalent, at most two waived | 30 rows (M32 to M61): 29 killed, 5 of them by another existing test named in the table, M42 waived with its reason | `make mutants` |
-| Gate-level runs of the synthesized netlist | one top-level test passes, every control output known after reset | both passed: test_tx_latency.Latency100G with 1,298 cycles compared and 631 blocks at 9 to 14 cycles, and the reset check from unknown state with no unknown output | `make gate-tx` (part of `make pnr-tx`) |
-| Line and branch coverage | 90% each | 100% lines (616/616), 99.9% branches (3574/3579), 33 of 33 cover-point bins | `make coverage coverage-check` |
+| Gate-level runs of the synthesized netlist | one top-level test passes, every control output known after reset | both passed on the netlist of this RTL: test_tx_latency.Latency100G with 1,298 cycles compared and 631 blocks at 9 to 14 cycles, and the shared reset check from unknown state with no unknown output (doc/gate_level.rst) | `make gate-tx` (part of `make pnr-tx`) |
+| Line and branch coverage | 90% each | 100% lines (620/620), 99.9% branches (3556/3561), 33 of 33 cover-point bins | `make coverage coverage-check` |
 
 Layout of the transmitter at 450 MHz, every unit at full size at the WC and BC
-corners, from one `make pnr-tx` run on the RTL of release 1.0. The RTL has
-since gained only simulation checks, which synthesis leaves out. Slack is in
-ps.
+corners, from one `make pnr-tx` run on the RTL of release 1.0. The kpf_tx_csr
+row is newer. That unit was laid out again alone, with its own target, after
+it took the APB completer shared with the receiver. kpf_tx_timer and
+kpf_tx_blk_source changed after release 1.0 too, when the OH blocks took
+their MFAS from the timer, and their rows are from before that change. Slack
+is in ps.
 
 | Unit | Cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Target |
 |---|---|---|---|---|---|---|---|---|---|
@@ -186,11 +243,28 @@ ps.
 | kpf_tx_gearbox | 9,810 | 1,327.1 | 279.1 | 39.2 | 570.9 | 14.0 | 0 | equivalent | `make pnr-tx` |
 | kpf_tx_lane_mux | 21,588 | 2,500.6 | 1,004.3 | 25.6 | 1,269.1 | 11.3 | 0 | equivalent | `make pnr-tx` |
 | kpf_tx_marker | 975 | 125.5 | 731.7 | 36.6 | 1,133.2 | 19.1 | 0 | equivalent | `make pnr-tx` |
-| kpf_tx_csr | 14,161 | 2,016.0 | 98.4 | 52.0 | 481.4 | 11.7 | 0 | equivalent | `make pnr-tx` |
+| kpf_tx_csr | 14,184 | 2,016.6 | 80.9 | 56.0 | 477.9 | 14.7 | 0 | equivalent | `build/pnr/tx_csr/equivalence.done` |
 | kpf_tx_cfg_sync | 5,134 | 621.7 | 1,220.4 | 22.8 | 1,373.5 | 10.5 | 0 | equivalent | `make pnr-tx` |
 | kpf_reset_sync | 11 | 1.4 | 1,309.7 | 16.2 | 1,412.9 | 11.3 | 0 | equivalent | `make pnr-tx` |
 
+### Decoder
+
+| Figure | Requirement | Measured | Target that measured it |
+|---|---|---|---|
+| Latency, last input beat to first output beat | at most 256 cycles, the bound of the interface specification | 201 to 224 edges for every block of the rate and burst tests, and 202 for every block at full rate | `make test` (test_pcd_rate, test_pcd_burst) |
+| Sustained rate, input valid in every cycle | one block per 64 cycles | 200 blocks over 12,796 cycles at the output (63.98 cycles per block), and 63.96 to 64.04 over the 200 blocks that follow each burst | `make test` (test_pcd_rate, test_pcd_burst) |
+| Blocks lost, repeated or out of order | none | none, with every output field, `irq_o` and every APB completion compared with the model at every edge: 31 top-level tests passed, none failed (30 tests and the run from random start values) | `make test` (test_pcd_* modules) |
+| SISO lines against the model's line decoder | every line | 8 of 8 tests passed at r = 7 and 8 of 8 at r = 5 | `make test` (pcd_siso_r7, pcd_siso_r5) |
+| Coding performance at an output BER of 1e-4, BPSK over AWGN | the bit-exact model within 0.5 dB of a floating-point Chase-Pyndiah decoder of the same code, p and iterations | model 4.23 dB Eb/N0 (input BER 1.55e-2), floating point 4.03 dB (1.74e-2), 0.19 dB apart | `make perf` |
+| Mutants | every one killed or proven equivalent, at most two waived | 30 rows (M62 to M91): 29 killed, one of them (M86) by another existing test named in the table, M73 proven equivalent by `mutants/prove.py M73`, none waived | `make mutants` |
+
 ## Release
+
+The decoder is not released. Every unit of its plan is in the RTL and wired,
+and no test is listed as a known failure, but its closure (coverage, proofs,
+full-size synthesis, layout, equivalence and gate-level runs) is not done.
+Its VERSION register reads 0x0000_0001, as KPF_PCD_VERSION_VALUE in
+sw/kpf_pc_decoder_regs.h does.
 
 This is release 1.0 of kpf_tx_framer. Every feature of its plan is in the
 RTL and wired, no test is listed as a known failure, and the VERSION register
@@ -206,6 +280,19 @@ We ran these on the RTL of this release:
   routed netlist proved equal to its RTL, and both gate-level checks passed
   on the synthesized full-size netlist. Simulation checks were added to the
   top and the gearbox after it, which synthesis leaves out.
+
+After release 1.0, the reset check from unknown state moved into a bench
+shared with the receiver's, kpf_tx_csr took the APB phases and read
+registers it shares with the receiver from kpf_apb_completer, and the OH
+blocks took their MFAS from the timer instead of counting their own. The
+VERSION register did not change. On that RTL we ran `make lint elab`, `make test` (328 passed,
+none failed, none listed as known, 58 of them the transmitter's), the 11
+transmitter proofs of `make formal`, `make mutants`, `make synth-tx`, the
+layout of kpf_tx_csr alone, and `make gate-tx` and `make gate-tx-rtl` (both
+checks passed on the netlist and on the RTL). `.ci/run` on a clean clone
+then passed lint, `make test` (457 passed for the three blocks), elaboration,
+`make formal` and `make coverage coverage-check` (the coverage row above).
+The layouts of kpf_tx_timer and kpf_tx_blk_source were not run again.
 
 We did not lay out the whole transmitter in one piece, simulate a routed
 netlist or a netlist with timing, run the transmitter's tests at another
@@ -227,20 +314,53 @@ We ran these on the RTL of this release:
   synthesized full-size netlist.
 - The top-level modules at SEED 2 (120 passed).
 
+After release 1.0, kpf_csr took its APB phases and read registers from
+kpf_apb_completer, which the transmitter shares, and the reset check from
+unknown state moved into the bench it shares with the transmitter's. The
+VERSION register did not change. On that RTL we ran `make lint elab`,
+`make test` (328 passed for both blocks, none failed, none listed as known),
+`make mutants`, `make synth`, the layout of kpf_csr alone, and `make gate`
+and `make gate-rtl` (both checks passed on the netlist and on the RTL). The
+synthesis misses the ideal clock in kpf_lane_deskew (see the known issues).
+`.ci/run` on a clean clone then passed lint, `make test` (457 passed for
+the three blocks), elaboration, the proofs of `make formal` and
+`make coverage coverage-check` (the coverage row above). The top-level
+modules at SEED 2 were not run again.
+
 We did not lay out the full design in one piece, simulate a routed netlist or
 a netlist with timing, pair registers one to one in the equivalence checks,
 or run more than one seed in CI. The known issues below list what remains.
 
 ## Known issues
 
+Decoder:
+
+- The decoder has no synthesis, layout, coverage or gate-level target yet,
+  and `make formal` holds no proof of it. Its register count is not measured
+  against the plan's 800,000.
+- A position without a competitor takes beta with the decision's sign as its
+  extrinsic value, not the soft output less R' that the plan gives. With the
+  plan's rule every clean block came out uncorrectable (review case PR-5).
+- At full size the simulator runs about 20 to 30 ms a cycle while blocks are
+  decoding, so test_pcd_rate and test_pcd_burst take 7 to 14 minutes each in
+  `make test`, and CI takes about 48 minutes against the half hour it aims
+  at.
+- No block-level test runs below r = 7. The rule that blocks end at least 64
+  edges apart there is checked only by the assertion a_no_overwrite.
+- Counter saturation is checked in the register model's tests, not at the
+  ports, where it would take about 1.7 million blocks.
+- A line has 8, 9 or 10 valid candidates, never more, so the SISO tests reach
+  those three counts only.
+- Cover points are written in the RTL (a block held behind the one before, a
+  wait of 24 edges, all arrays busy), but the simulator does not count them,
+  so their hits were read from the model's schedule, not from the design.
+- STATUS.BUSY is compared with the register model in the register and reset
+  tests only.
+- The AWGN points of test_pcd_awgn are picked at run time from a sweep of the
+  model on a fixed seed, so they move if the model changes.
+
 Transmitter:
 
-- Each slot counts the MFAS of its own OH blocks, and the timer's MFAS is
-  checked against it by an assertion (a_oh_mfas_timer) rather than used. The
-  word descriptor carries the MFAS on through the gearbox and the lane deal,
-  where nothing reads it and synthesis removes it. Only the simulation checks
-  a_chunk_word_kept and a_lane_word_kept see those bits, and they are what
-  catches mutants M47 and M56.
 - Mutant M42 is waived: the reset value of the timer's wrap flag is rewritten
   at the first edge after reset while the timer is idle, so it never reaches
   an output, but the induction of `mutants/prove.py` cannot show it.
@@ -259,22 +379,17 @@ Transmitter:
 - The loopback tests drive one ready for all lanes of a PHY. What a PMA
   receives when the readies of a PHY differ is not defined, so that case is
   tested against the model only.
-- The transmitter's setup margins are thin on the APB path: +38.5 ps on the
-  layout estimate of `make synth-tx` into pslverr_o, through the group
-  configuration check shared with the receiver, and +98.4 ps at WC in the
-  kpf_tx_csr layout. Synthesis trades spare time for area, so these margins
+- The transmitter's setup margins are thin on the APB path: +5.0 ps on the
+  layout estimate of `make synth-tx` from pwdata_i to pslverr_o, through the
+  group configuration check shared with the receiver, and +80.9 ps at WC in
+  the kpf_tx_csr layout. Synthesis trades spare time for area, so these margins
   move from run to run. About a third of the cells of the kpf_tx_lane_mux
   layout (7,846 of 21,588) are hold buffers on its registered inputs, for the
   same reason as in kpf_dec_port.
 - The gate-level run of the transmitter covers one test, on the synthesized
   netlist at zero delay. The whole transmitter was not laid out in one piece.
-- kpf_tx_csr repeats the APB phases and the read pipeline of kpf_csr (about
-  50 lines) instead of sharing a module with it, so that the receiver's RTL
-  stays as released. The transmitter's cover hook repeats the receiver's
-  (15 lines) instead of sharing one patch of the test runner.
-- The reset checks from unknown state now share one bench
-  (dv/gate/reset_bench.py). Both passed on the RTL after that change, but
-  the netlist runs of `make gate` and `make gate-tx` were not repeated.
+- The transmitter's cover hook repeats the receiver's (15 lines) instead of
+  sharing one patch of the test runner.
 
 Receiver:
 
@@ -302,18 +417,21 @@ Receiver:
   buffers on its registered inputs, because the minimum input delay of the
   SDC is taken from the clock edge at the port. A chip-level budget for the
   decoder interface is needed.
-- The thinnest timing margins are in the full-size synthesis of `make synth`:
-  +5.2 ps with an ideal clock and +13.7 ps on the layout estimate, from the
-  arm state of kpf_lane_deskew to the RAM counts of all 32 lane FIFOs, and
-  +20.7 ps from paddr_i to pslverr_o. Synthesis trades spare time for area,
-  so these margins move from run to run. In the unit layouts the worst setup
-  slack is +35.3 ps at WC (kpf_csr), and the worst hold slack +5.5 ps at BC
-  (kpf_oh_extract).
+- The full-size synthesis of `make synth` misses the ideal clock by 13.9 ps
+  from the arm state of kpf_lane_deskew to the RAM counts of the lane FIFOs,
+  so the requirement of at least 0 on every unit is not met. The RTL of
+  kpf_lane_deskew did not change. Synthesis trades spare time for area over
+  the whole block, and the same path keeps +5.2 ps when the RTL from before
+  kpf_csr took the shared APB completer is synthesized again. The layout
+  estimate keeps +18.4 ps from paddr_i to pslverr_o and +54.4 ps on the
+  deskew path. In the unit layouts the worst setup slack is +53.1 ps at WC
+  (kpf_csr), and the worst hold slack +5.5 ps at BC (kpf_oh_extract).
 - The equivalence check of `make pnr` leaves registers free rather than
   paired one to one.
 - The gate-level runs use the synthesized netlist at zero delay, not a routed
-  netlist, and take about an hour (the bring-up took 66 minutes of
-  simulation). Each reset alone from unknown state leaves
+  netlist, and take about two hours (the bring-up took 80 minutes of
+  simulation and the reset check 41, on a machine shared with other runs).
+  Each reset alone from unknown state leaves
   some outputs unknown, because the specification gives no outputs for a
   domain that was never reset, so `make gate` tries each reset alone only
   after both have been through a reset (doc/gate_level.rst).
