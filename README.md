@@ -156,9 +156,8 @@ model, outside CI, in about 8 minutes.
 CI aims at half an hour but takes longer. On a machine of 8 cores, shared
 with two proof runs, `.ci/run` took 43 minutes up to `make coverage-check`
 and `make mutants` about 5 more. The decoder's modules simulate the
-full-size top, and test_pcd_rate and test_pcd_burst, with 200 blocks after
-each burst, end the `make test` step about 10 minutes after the framers'
-modules. `make synth` and `make synth-tx` synthesize and time each
+full-size top, and test_pcd_rate and test_pcd_burst, with 200 blocks in
+each test, took about 7 minutes each. `make synth` and `make synth-tx` synthesize and time each
 block at full size. `make pnr` and `make pnr-tx` are the release checks of
 layout, equivalence and gate-level runs (doc/layout.rst and
 doc/gate_level.rst), and they run outside CI. tools/README.rst gives the tool
@@ -342,9 +341,9 @@ Decoder:
   extrinsic value, not the soft output less R' that the plan gives. With the
   plan's rule every clean block came out uncorrectable (review case PR-5).
 - At full size the simulator runs about 20 to 30 ms a cycle while blocks are
-  decoding, so test_pcd_rate and test_pcd_burst take 7 to 14 minutes each in
-  `make test`, and CI takes about 48 minutes against the half hour it aims
-  at.
+  decoding, so test_pcd_rate and test_pcd_burst take about 7 minutes each
+  in `make test`, and CI takes about 48 minutes against the half hour it
+  aims at.
 - No block-level test runs below r = 7. The rule that blocks end at least 64
   edges apart there is checked only by the assertion a_no_overwrite.
 - Counter saturation is checked in the register model's tests, not at the
