@@ -402,7 +402,7 @@ $(BUILD)/gate-tx/rtl/%/results.xml: $(TX_LIST) FORCE
 
 # CODING PERFORMANCE
 # The decoder's bit-exact model against its floating-point reference, on the
-# model alone and outside CI. It takes about 8 minutes on 4 processes.
+# model alone and outside CI. It takes 5 to 8 minutes on 4 processes.
 perf:
 	$(PYTHON) dv/perf/pcd_perf.py
 

@@ -151,7 +151,7 @@ blocks. CI also runs `make formal`, `make coverage`, `make coverage-check` and
 `make mutants`. `make test-tx` runs the transmitter's modules and the
 loopback alone, and `make test-pcd` the decoder's modules and its SISO
 testbenches. `make perf` measures the decoder's coding performance on the
-model, outside CI, in about 8 minutes.
+model, outside CI, in 5 to 8 minutes.
 
 CI aims at half an hour but takes longer. On a machine of 8 cores, shared
 with two proof runs, `.ci/run` took 43 minutes up to `make coverage-check`
