@@ -3,4 +3,6 @@ from kpf_model.pcd_regs import COUNTERS, IRQ_PROTO, IRQ_UNCORR, REGISTERS, addre
 from .base_test import LATENCY_BOUND, PcdBaseTest
 from .env import PcdEnv
 from .lockstep import LockStep, OutputMonitor, ResetPlan, Scoreboard
-from .stimulus import AlwaysValid, Beat, BlockMaker, BurstValid, Idle, InputQueue, RandomValid, Until, block_items
+from kpf_tx_env.stimulus import AlwaysValid, GapValid, RandomValid
+
+from .stimulus import Beat, BlockMaker, Idle, InputQueue, Until, block_items

@@ -1,53 +1,10 @@
-import random
 from collections import deque
 from typing import NamedTuple
 
 import numpy as np
 
 from kpf_model.pcd_code import channel_awgn, flip_soft, soft_from_bits
-
-CHUNK = 512
-
-
-# VALID PATTERNS
-class AlwaysValid:
-    def __call__(self, cycle):
-        return 1
-
-
-class RandomValid:
-    """A beat may go in each cycle with a fixed probability."""
-
-    def __init__(self, probability, seed):
-        self.probability = probability
-        self.rng = random.Random(seed)
-        self.first = 0
-        self.values = []
-
-    def __call__(self, cycle):
-        while cycle >= self.first + len(self.values):
-            self.first += len(self.values)
-            self.values = [int(self.rng.random() < self.probability) for _ in range(CHUNK)]
-        if cycle < self.first:
-            return 1
-        return self.values[cycle - self.first]
-
-
-class BurstValid:
-    """Runs of cycles open and closed to beats, each of a length drawn from its own range."""
-
-    def __init__(self, open_run=(1, 80), closed_run=(1, 30), seed=0):
-        self.open_run = open_run
-        self.closed_run = closed_run
-        self.rng = random.Random(seed)
-        self.until = 0
-        self.level = 0
-
-    def __call__(self, cycle):
-        while cycle >= self.until:
-            self.level ^= 1
-            self.until = max(self.until, cycle) + self.rng.randint(*(self.open_run if self.level else self.closed_run))
-        return self.level
+from kpf_tx_env.stimulus import AlwaysValid
 
 
 # INPUT QUEUE
