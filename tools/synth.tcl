@@ -79,7 +79,7 @@ report_cell_usage > $out/cells.rpt
 report_memories > $out/memories.rpt
 report_checks -path_count [setting SYNTH_PATHS] > $out/paths.rpt
 report_checks -path_count 20 -format end > $out/endpoints.rpt
-report_estimate -path_count 1 > $out/estimate.rpt
+report_estimate -path_count 4 > $out/estimate.rpt
 
 # PATHS BY UNIT
 # A name in a report loses the cell and pin suffix that synthesis gives a
@@ -115,8 +115,17 @@ proc endpoint_paths {path} {
   return $paths
 }
 
+# Registers by name, without the macros
+set register_names [dict create]
+foreach cell [all_registers -cells] {
+  if {![get_property $cell is_macro]} {
+    dict set register_names [get_full_name $cell] 1
+  }
+}
+
 set unit_paths [setting SYNTH_UNIT_PATHS]
 set units {}
+set unit_registers {}
 foreach pair [concat [setting_or_empty SYNTH_UNITS] outputs=] {
   lassign [split $pair =] unit pattern
   set report $out/unit_$unit.rpt
@@ -124,6 +133,15 @@ foreach pair [concat [setting_or_empty SYNTH_UNITS] outputs=] {
   report_checks -path_count $unit_paths -format end -to $ends > $report
   report_checks -path_count 1 -to $ends > $out/unit_${unit}_worst.rpt
   lappend units "    [json_string $unit]: \[\n      [join [endpoint_paths $report] ",\n      "]\n    \]"
+  if {$unit ne "outputs"} {
+    set count 0
+    foreach cell $ends {
+      if {[dict exists $register_names [get_full_name $cell]]} {
+        incr count
+      }
+    }
+    lappend unit_registers "[json_string $unit]: $count"
+  }
 }
 
 # SUMMARY
@@ -170,6 +188,7 @@ puts $handle "\{"
 puts $handle "  \"top\": \"$top\","
 puts $handle "  \"cells\": [llength [get_cells *]],"
 puts $handle "  \"registers\": [expr {[llength [all_registers]] - $macro_count}],"
+puts $handle "  \"unit_registers\": \{[join $unit_registers {, }]\},"
 puts $handle "  \"macros\": \{[join $macros {, }]\},"
 puts $handle "  \"setup_slack_estimate_ps\": $estimate_slack,"
 puts $handle "  \"setup_slack_ideal_ps\": [format %.1f [worst_slack -max]],"
