@@ -246,21 +246,39 @@ synth-tx:
 	$(call synthesize,$(TX_LIST),$(TX_TOP),$(TX_SDC),$(BUILD)/synth-tx,$(INCLUDE_DIRS),$(RESETS),,$(TX_SYNTH_UNITS))
 	$(PYTHON) syn/report.py $(BUILD)/synth-tx/summary.json
 
+# The decoder is synthesized whole at full size, in about 20 minutes and
+# 9 GB on three threads. A unit is timed at the registers its paths end on,
+# so the lines from the arrays count with the SISOs. The register count is
+# printed beside the plan's figure, which is no limit.
+PCD_SDC := $(SDC)
+PCD_SYNTH_PARAMETERS := CODE_R=7
+PCD_PLAN_REGISTERS := 800000
+PCD_SYNTH_UNITS := csr=u_csr.* reset_sync=u_rst_*.* in=u_in.* sched=u_sched.* array=g_array*.u_array.* \
+	siso=g_siso*.u_siso.* out=u_out.*
+
+.PHONY: synth-pcd
+synth-pcd:
+	$(call synthesize,$(PCD_LIST),$(PCD_TOP),$(PCD_SDC),$(BUILD)/synth-pcd,$(INCLUDE_DIRS),$(RESETS),,$(PCD_SYNTH_UNITS),$(PCD_SYNTH_PARAMETERS))
+	$(PYTHON) syn/report.py --units '$(PCD_SYNTH_UNITS)' --plan-registers $(PCD_PLAN_REGISTERS) $(BUILD)/synth-pcd/summary.json
+
 # LAYOUT
-# Every unit of PNR_UNITS (receiver) or PNR_TX_UNITS (transmitter) is
-# synthesized alone with its inner stages, laid out, and its routed netlist is
-# proved equal to its RTL. A unit takes the file list, constraints and defines
-# of its block. make -k goes on with the other units when one fails, and the
-# summary names what failed. Each step writes its run time in seconds beside
-# its results.
+# Every unit of PNR_UNITS (receiver), PNR_TX_UNITS (transmitter) or
+# PNR_PCD_UNITS (decoder) is synthesized alone with its inner stages, laid
+# out, and its routed netlist is proved equal to its RTL. A unit takes the
+# file list, constraints and defines of its block. make -k goes on with the
+# other units when one fails, and the summary names what failed. Each step
+# writes its run time in seconds beside its results.
 PNR_BUILD := $(BUILD)/pnr
 PNR_CONFIG := pnr/config.mk
 PNR_LIST_rx := $(RTL_LIST)
 PNR_LIST_tx := $(TX_LIST)
+PNR_LIST_pcd := $(PCD_LIST)
 PNR_SDC_rx := $(SDC)
 PNR_SDC_tx := $(TX_SDC)
+PNR_SDC_pcd := $(SDC)
 PNR_DEFINES_rx := $(SYNTH_DEFINES)
 PNR_DEFINES_tx :=
+PNR_DEFINES_pcd :=
 pnr_list = $(PNR_LIST_$(call pnr_block,$(1)))
 pnr_sdc = $(PNR_SDC_$(call pnr_block,$(1)))
 pnr_defines = $(PNR_DEFINES_$(call pnr_block,$(1)))
@@ -275,7 +293,7 @@ PNR_GATE ?= 1
 pnr_gate_results = $(foreach module,$(GATE_MODULES),$(BUILD)/gate/netlist/$(module)/results.xml)
 pnr_tx_gate_results = $(foreach module,$(GATE_TX_MODULES),$(BUILD)/gate-tx/netlist/$(module)/results.xml)
 
-.PHONY: pnr-tx
+.PHONY: pnr-tx pnr-pcd
 pnr:
 	@$(MAKE) --no-print-directory -k $(foreach unit,$(PNR_UNITS),$(PNR_BUILD)/$(unit)/equivalence.done) \
 		$(if $(filter 1,$(PNR_GATE)),$(pnr_gate_results)) || true
@@ -287,6 +305,13 @@ pnr-tx:
 		$(if $(filter 1,$(PNR_GATE)),$(pnr_tx_gate_results)) || true
 	$(PYTHON) pnr/report.py --build $(PNR_BUILD) $(PNR_TX_UNITS)
 	$(if $(filter 1,$(PNR_GATE)),@$(PYTHON) tools/test_summary.py $(pnr_tx_gate_results))
+
+# The decoder units run at r = 5 (PNR_PARAMETERS_pcd_* in pnr/units.mk). The
+# decoder's gate-level runs are left out of pnr-pcd for now, so PNR_GATE does
+# not apply to it.
+pnr-pcd:
+	@$(MAKE) --no-print-directory -k $(foreach unit,$(PNR_PCD_UNITS),$(PNR_BUILD)/$(unit)/equivalence.done) || true
+	$(PYTHON) pnr/report.py --build $(PNR_BUILD) $(PNR_PCD_UNITS)
 
 # The constraints of a unit's own block are a prerequisite of its synthesis.
 .SECONDEXPANSION:

@@ -2,6 +2,7 @@
 """Print the size and timing of a synthesis run from its summary file."""
 
 import argparse
+import fnmatch
 import json
 import math
 import re
@@ -92,7 +93,41 @@ def read_summary(path):
         if not isinstance(paths, list) or not paths:
             raise SummaryError(f"unit {unit} has no timed path")
         result["units"][unit] = [read_path(item, f"path of {unit}") for item in paths]
+
+    unit_registers = need(summary, "unit_registers", dict)
+    for unit in result["units"]:
+        if unit != "outputs":
+            need(unit_registers, unit, int, "unit_registers")
+    result["unit_registers"] = unit_registers
     return result
+
+
+def unit_patterns(text):
+    """Units given as name=cell pattern, as the synthesis takes them."""
+    patterns = {}
+    for pair in text.split():
+        name, _, pattern = pair.partition("=")
+        if not name or not pattern:
+            raise SummaryError(f"cannot read the unit '{pair}'")
+        patterns[name] = pattern
+    return patterns
+
+
+def estimate_by_unit(summary, patterns):
+    """Worst path of the layout estimate that ends in each unit, or None."""
+    worst = {unit: None for unit in summary["units"]}
+    outputs = {path["to"] for path in summary["units"].get("outputs", [])}
+    for path in summary["estimate_paths"]:
+        cell = path["to"].split("/")[0]
+        units = [unit for unit, pattern in patterns.items() if fnmatch.fnmatchcase(cell, pattern)]
+        if not units and path["to"] in outputs:
+            units = ["outputs"]
+        for unit in units:
+            if unit not in worst:
+                raise SummaryError(f"unit {unit} of --units has no paths in the summary")
+            if worst[unit] is None or path["slack"] < worst[unit]["slack"]:
+                worst[unit] = path
+    return worst
 
 
 # A figure or section that is missing or cannot be read fails the report, so
@@ -102,10 +137,14 @@ def main():
     parser.add_argument("summary", nargs="?", default="build/synth/summary.json", type=Path)
     parser.add_argument("--worst", type=int, default=10, help="distinct paths listed over the design")
     parser.add_argument("--per-unit", type=int, default=3, help="distinct paths listed for each unit")
+    parser.add_argument("--units", default="", help="units as name=cell pattern, to place the estimate's paths")
+    parser.add_argument("--plan-registers", type=int, help="register count of the plan, printed beside the result")
     args = parser.parse_args()
 
     try:
         summary = read_summary(args.summary)
+        patterns = unit_patterns(args.units)
+        estimates = estimate_by_unit(summary, patterns) if patterns else {}
     except SummaryError as error:
         print(f"error: {error}", file=sys.stderr)
         return 1
@@ -116,6 +155,17 @@ def main():
     print(f"Registers:  {summary['registers']}")
     for name, count in summary["macros"].items():
         print(f"Macros:     {count} of {name}")
+
+    print("\nRegisters by unit:")
+    for unit, count in summary["unit_registers"].items():
+        print(f"  {unit:<13} {count:>9}")
+    outside = summary["registers"] - sum(summary["unit_registers"].values())
+    if outside:
+        print(f"  {'other':<13} {outside:>9}")
+    print(f"  {'total':<13} {summary['registers']:>9}")
+    if args.plan_registers:
+        ratio = summary["registers"] / args.plan_registers
+        print(f"  {'plan':<13} {args.plan_registers:>9}  (the result is {ratio:.2f} times the plan)")
 
     # SLACK
     print("\nWorst setup slack:")
@@ -133,6 +183,16 @@ def main():
         failing = sum(1 for path in paths if path["slack"] < 0)
         more = "+" if failing == len(paths) else ""
         print(f"  {unit:<13} {min(path['slack'] for path in paths):8.1f} {failing:>7}{more}")
+
+    # The estimate lists only the latest paths of the top, so a unit that
+    # ends none of them has at least the slack of the whole.
+    if estimates:
+        print("\nWorst setup slack by unit, layout estimate (ps):")
+        for unit, path in estimates.items():
+            if path is None:
+                print(f"  {unit:<13} >= {summary['estimate']:.1f}, ends none of the latest paths")
+            else:
+                print(path_line(path, unit))
 
     everything = [dict(path, unit=unit) for unit, paths in summary["units"].items() for path in paths]
     print(f"\n{args.worst} worst distinct paths, ideal clock (ps), copies of a generate loop folded:")
