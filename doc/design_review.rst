@@ -13,7 +13,8 @@ to TR-3. The product-code decoder's plan was read the same way by a reviewer
 who got the requirements and that plan, which added PR-1 to PR-4, and its
 first simulations added PR-5. The table keeps each
 finding, its fix and the test or run that covers it. Every covering test
-named here runs in ``make test``.
+named here runs in ``make test``, and the register count of PR-4 comes from
+``make synth-pcd``.
 
 .. list-table::
    :header-rows: 1
@@ -227,8 +228,9 @@ named here runs in ``make test``.
        pipelines that carry R' of their lines to the W subtraction.
      - low
      - The plan counts about 800,000 registers.
-     - Not yet measured. The decoder has no synthesis target yet, so no
-       make target reports its register count.
+     - ``make synth-pcd`` counts 769,268 registers at full size: arrays
+       442,368, input buffers 131,086, SISOs 163,008 (10,188 each), output
+       32,348 and the rest 458, which is 0.96 of the plan's figure.
    * - PR-5
      - Decoder, error-free block at full reliability. With W taken as the
        soft output less R' at positions without a competitor, W grew

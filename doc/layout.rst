@@ -298,3 +298,168 @@ Notes on the transmitter
   31.6 ps at WC). The other receiver units were not run again.
 - Not run: a layout of the whole transmitter, and simulation of the routed
   unit netlists.
+
+Decoder
+-------
+
+The decoder is laid out unit by unit like the framers, from the same
+``pnr/config.mk`` and ``syn/kpf_framer.sdc``. ``make pnr-pcd`` runs its units
+(``PNR_PCD_UNITS`` in ``pnr/units.mk``) and fails if any unit misses any
+check of the list above. A unit named ``pcd_*`` is synthesized from
+``rtl/kpf_pc_decoder.f``, and kpf_reset_sync is the shared ``reset_sync``.
+
+Every decoder unit runs at r = 5 (``CODE_R=5``), with N = 32 and arrays of
+32 x 32 positions. At r = 7 the array alone is about 628,000 cells, far over
+the 40,000 of the framers' rule, and the size of each unit follows from N
+with its RTL otherwise unchanged. The decoder has no RAM macros, so every
+unit is sized by utilization. The full size is synthesized and timed whole
+by ``make synth-pcd`` (see the README's measured results).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances in the top at r = 5
+     - Cells after synthesis
+     - Registers
+   * - kpf_pcd_csr
+     - 1
+     - 1,117
+     - 232
+   * - kpf_pcd_sched
+     - 1
+     - 878
+     - 220
+   * - kpf_pcd_siso (with its four stages)
+     - 4, one a line
+     - 21,625
+     - 4,605
+   * - kpf_pcd_out
+     - 1
+     - 6,581
+     - 1,850
+   * - kpf_pcd_in
+     - 1
+     - 28,889
+     - 8,204
+   * - kpf_pcd_array
+     - 3
+     - 41,250
+     - 9,216
+   * - kpf_reset_sync
+     - 2
+     - 6
+     - 3
+
+Results
+~~~~~~~
+
+The figures are from one run of ``make -j2 PNR_CORES=2 pnr-pcd`` into an
+empty build folder, two units at a time on a machine shared with other
+jobs. Every unit passed. Slack is in ps and the times are in seconds. Cells
+and area leave out fill, decap and tap cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+     - Equivalence
+     - Synthesis, layout, check (s)
+   * - pcd_csr
+     - 1,410
+     - 193.3
+     - 415.2
+     - 25.9
+     - 667.3
+     - 15.3
+     - 0
+     - equivalent
+     - 3, 122, 9
+   * - pcd_sched
+     - 1,034
+     - 151.4
+     - 672.5
+     - 14.1
+     - 761.7
+     - 10.4
+     - 0
+     - equivalent
+     - 3, 111, 8
+   * - pcd_siso
+     - 25,184
+     - 3,405.0
+     - 1,066.9
+     - 31.3
+     - 1,285.8
+     - 4.4
+     - 0
+     - equivalent
+     - 24, 378, 95
+   * - pcd_out
+     - 7,795
+     - 1,103.5
+     - 1,100.9
+     - 48.6
+     - 1,297.0
+     - 9.2
+     - 0
+     - equivalent
+     - 5, 155, 20
+   * - pcd_in
+     - 38,823
+     - 5,016.4
+     - 830.0
+     - 68.1
+     - 1,155.7
+     - 20.7
+     - 0
+     - equivalent
+     - 12, 437, 53
+   * - pcd_array
+     - 85,414
+     - 9,805.6
+     - 245.3
+     - 53.4
+     - 547.8
+     - 13.5
+     - 0
+     - equivalent
+     - 30, 864, 28
+   * - reset_sync
+     - 11
+     - 1.4
+     - 1,309.7
+     - 16.2
+     - 1,412.9
+     - 11.3
+     - 0
+     - equivalent
+     - 1, 225, 5
+
+Every net was routed, and no equivalence check needed unknown values taken
+as don't care.
+
+Notes on the decoder
+~~~~~~~~~~~~~~~~~~~~
+
+- Hold repair sets the size of kpf_pcd_array: 35,125 of its 85,414 cells are
+  hold buffers. Its 9,216 registers take ``load_soft_i`` and the SISOs' W
+  straight from the ports, and the 40 ps minimum input delay against the
+  clock tree latency needs a buffer on nearly every one of them, as in
+  kpf_dec_port.
+- The least setup margin is kpf_pcd_array's 245.3 ps at WC, on the read
+  path from ``rd_cycle_i`` through a select of about 280 loads to
+  ``rd_soft_o``. At r = 7 that select drives four times as many lines.
+  Synthesis of the full decoder (``make synth-pcd``) keeps +14.1 ps on its
+  layout estimate, in a SISO, with every path of the array at +14.1 ps or
+  more.
+- Not run: a layout of the whole decoder at any size, a layout at r = 7, and
+  simulation of the routed unit netlists. The gate-level runs of the
+  decoder are described in the gate-level notes.

@@ -255,6 +255,9 @@ is in ps.
 | Blocks lost, repeated or out of order | none | none, with every output field, `irq_o` and every APB completion compared with the model at every edge: 31 top-level tests passed, none failed (30 tests and the run from random start values) | `make test` (test_pcd_* modules) |
 | SISO lines against the model's line decoder | every line | 8 of 8 tests passed at r = 7 and 8 of 8 at r = 5 | `make test` (pcd_siso_r7, pcd_siso_r5) |
 | Coding performance at an output BER of 1e-4, BPSK over AWGN | the bit-exact model within 0.5 dB of a floating-point Chase-Pyndiah decoder of the same code, p and iterations | model 4.23 dB Eb/N0 (input BER 1.55e-2), floating point 4.03 dB (1.74e-2), 0.19 dB apart | `make perf` |
+| Cells, registers (full size, r = 7, slow corner) | registers about 800,000 in the plan, no limit | 3,267,676 cells, 769,268 registers (0.96 of the plan): arrays 442,368, input buffers 131,086, SISOs 163,008, output 32,348, registers and schedule 452, synchronizers 6 | `make synth-pcd` |
+| Setup slack at 450 MHz (2222 ps), full size | at least 0 in every unit, ideal clock and layout estimate | +56.0 ps ideal clock (csr, penable_i to a counter) and +14.1 ps layout estimate (a SISO, alpha to the R' magnitude), every unit +56.0 ps or more on the ideal clock and +14.1 ps or more on the estimate | `make synth-pcd` |
+| Layout at r = 5, every unit at WC and BC | every net routed, no router DRC, no negative setup or hold slack, each routed netlist equal to its RTL | 7 of 7 units passed (pcd_csr, pcd_sched, pcd_siso, pcd_out, pcd_in, pcd_array, reset_sync), least setup slack 245.3 ps (pcd_array, WC), least hold slack 4.4 ps (pcd_siso, BC) | `make pnr-pcd` |
 | Mutants | every one killed or proven equivalent, at most two waived | 30 rows (M62 to M91): 29 killed, one of them (M86) by another existing test named in the table, M73 proven equivalent by `mutants/prove.py M73`, none waived | `make mutants` |
 
 ## Release
