@@ -62,6 +62,9 @@ GATE_SIM_ARGS = -nospecify
 # sim_defines: macros defined for a simulation
 sim_defines = $(addprefix -D ,$(1))
 
+# sim_parameters: top parameters of a simulation as name=value
+sim_parameters = $(addprefix -G ,$(1))
+
 # poppy_sim: file list, top, include folders
 poppy_sim = poppy sim -f $(1) $(addprefix -I ,$(3)) --top $(2) --seed $(SEED) --threads $(SIM_THREADS) \
 	--timescale 1ns/1ps
