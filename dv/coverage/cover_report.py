@@ -35,6 +35,7 @@ RECEIVER_RESULT_POINTS = {
 BLOCKS = {
     "rx": ("kpf.", RECEIVER_RESULT_POINTS, False),
     "tx": ("kpf_tx.", {}, True),
+    "pcd": ("kpf_pcd.", {}, True),
 }
 
 

@@ -17,6 +17,10 @@ RESETS = ("rst_ni", "preset_ni")
 OUTPUT_FIELDS = ("valid", "start", "end", "uncorr", "data")
 JUNK = int("5A" * 128, 16)
 
+# Called as observer(lockstep, cycle, output, valid, start) once the models have
+# taken each edge, with the output read from the ports at that edge.
+step_observers = []
+
 
 # RESETS
 class ResetPlan:
@@ -228,6 +232,7 @@ class LockStep(pyuvm.uvm_component):
         clock = timebase()
         scoreboard = self.scoreboard
         valid_handle, start_handle, data_handle = dut.in_valid_i, dut.in_start_i, dut.in_data_i
+        idle_data = JUNK & ((1 << len(data_handle)) - 1)
         await FallingEdge(dut.clk_i)
         while True:
             t = clock.cycle()
@@ -253,7 +258,7 @@ class LockStep(pyuvm.uvm_component):
             if beat is not None:
                 valid, start, data = 1, beat.start, beat.data
             elif self.junk:
-                valid, start, data = 0, (t >> 1) & 1, JUNK if t & 1 else JUNK >> 1
+                valid, start, data = 0, (t >> 1) & 1, idle_data if t & 1 else idle_data >> 1
             else:
                 valid, start, data = 0, 0, 0
             self.drive(valid_handle, "valid", valid)
@@ -270,6 +275,8 @@ class LockStep(pyuvm.uvm_component):
                 elif expected.valid:
                     self.beats_compared += 1
             self.cycles += 1
+            for observer in step_observers:
+                observer(self, t, seen, valid, start)
             if self.waiters:
                 self.wake()
             await FallingEdge(dut.clk_i)

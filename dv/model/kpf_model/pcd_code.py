@@ -14,6 +14,11 @@ W_MAX = 15
 R_PRIME_MAX = 31
 NO_METRIC = 1 << 12  # above every metric, marks a missing candidate
 
+# Statistics of decode_lines, called as observer(result, raw_input, raw_ext, corrected_at).
+# raw_input and raw_ext are R + E and F - R' before their clamps, and
+# corrected_at holds c(t) of each pattern, or -1 where P(t) is 0.
+line_observers = []
+
 PATTERN_BITS = (np.arange(PATTERNS)[:, None] >> np.arange(LRP_COUNT)) & 1 == 1
 PATTERN_PARITY = PATTERN_BITS.sum(axis=1) & 1
 PATTERN_BITS_NONE = np.concatenate([PATTERN_BITS, np.zeros((PATTERNS, 1), dtype=bool)], axis=1)  # column 4: not an LRP
@@ -173,7 +178,8 @@ def decode_lines(soft, ext, alpha, beta):
 
     # steps 1 to 3: scaled extrinsic, R', y and a
     scaled = 2 * ((alpha * ext + 8) >> 4)
-    r_prime = np.clip(received + scaled, -R_PRIME_MAX, R_PRIME_MAX)
+    raw_input = received + scaled
+    r_prime = np.clip(raw_input, -R_PRIME_MAX, R_PRIME_MAX)
     y = (r_prime < 0).astype(np.int32)
     reliability = np.abs(r_prime)
 
@@ -230,12 +236,13 @@ def decode_lines(soft, ext, alpha, beta):
     # steps 10 and 11
     sign = 1 - 2 * dec
     soft_out = np.where(competitor, sign * (competitor_metric - metric_dec[:, None]), 0)
-    new_ext = np.where(competitor, np.clip(soft_out - r_prime, -W_MAX, W_MAX), sign * beta)
+    raw_ext = soft_out - r_prime
+    new_ext = np.where(competitor, np.clip(raw_ext, -W_MAX, W_MAX), sign * beta)
 
     # step 12
     corrected = (dec != hard).sum(axis=1)
 
-    return LinesResult(
+    result = LinesResult(
         ext=new_ext.astype(np.int32),
         dec=dec.astype(np.uint8),
         corrected=corrected,
@@ -249,6 +256,11 @@ def decode_lines(soft, ext, alpha, beta):
         soft_out=soft_out,
         r_prime=r_prime,
     )
+    if line_observers:
+        corrected_at = np.where(corrects, syndrome_t, -1)
+        for observer in line_observers:
+            observer(result, raw_input, raw_ext, corrected_at)
+    return result
 
 
 # BLOCK DECODING
