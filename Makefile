@@ -228,8 +228,10 @@ coverage-check: $(filter coverage,$(MAKECMDGOALS))
 	exit $$status
 
 # PROOFS
+# A proof may take up to 15 minutes of wall time. The lane deskew's alignment
+# proof takes 7 to 8 minutes alone and more beside other jobs.
 formal:
-	$(PYTHON) formal/run_formal.py --out $(BUILD)/formal
+	$(PYTHON) formal/run_formal.py --out $(BUILD)/formal --timeout 900
 
 # SYNTHESIS
 synth:

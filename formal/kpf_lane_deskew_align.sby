@@ -7,7 +7,7 @@ prove: mode prove
 prove: depth 2
 cover: mode cover
 cover: depth 20
-timeout 540
+timeout 840
 
 # Prove: k-induction at depth 2 with the FIFO order and phase lemmas of the
 # harness. Cover: a later marker read in lockstep on a PHY of two lanes.
