@@ -308,12 +308,15 @@ pnr-tx:
 	$(PYTHON) pnr/report.py --build $(PNR_BUILD) $(PNR_TX_UNITS)
 	$(if $(filter 1,$(PNR_GATE)),@$(PYTHON) tools/test_summary.py $(pnr_tx_gate_results))
 
-# The decoder units run at r = 5 (PNR_PARAMETERS_pcd_* in pnr/units.mk). The
-# decoder's gate-level runs are left out of pnr-pcd for now, so PNR_GATE does
-# not apply to it.
+# The decoder units run at r = 5 (PNR_PARAMETERS_pcd_* in pnr/units.mk), and
+# so do the decoder's gate-level runs of make gate-pcd.
+pnr_pcd_gate_results = $(foreach module,$(GATE_PCD_MODULES),$(BUILD)/gate-pcd/netlist/$(module)/results.xml)
+
 pnr-pcd:
-	@$(MAKE) --no-print-directory -k $(foreach unit,$(PNR_PCD_UNITS),$(PNR_BUILD)/$(unit)/equivalence.done) || true
+	@$(MAKE) --no-print-directory -k $(foreach unit,$(PNR_PCD_UNITS),$(PNR_BUILD)/$(unit)/equivalence.done) \
+		$(if $(filter 1,$(PNR_GATE)),$(pnr_pcd_gate_results)) || true
 	$(PYTHON) pnr/report.py --build $(PNR_BUILD) $(PNR_PCD_UNITS)
+	$(if $(filter 1,$(PNR_GATE)),@$(PYTHON) tools/test_summary.py $(pnr_pcd_gate_results))
 
 # The constraints of a unit's own block are a prerequisite of its synthesis.
 .SECONDEXPANSION:
@@ -426,6 +429,48 @@ $(BUILD)/gate-tx/netlist/%/results.xml: $(BUILD)/gate-tx/netlist/sources.f FORCE
 
 $(BUILD)/gate-tx/rtl/%/results.xml: $(TX_LIST) FORCE
 	@$(call run_cocotb,$<,$(TX_TOP),$*,$(@D),$(GATE_PATH_$*),gate-tx-rtl/,$(INCLUDE_DIRS))
+
+# DECODER
+# The decoder is synthesized and simulated at r = 5, because at full size
+# its netlist needs more memory than the machine has and its reset check
+# more than two hours. The netlist runs one top-level test and its own reset
+# check from unknown state, and make gate-pcd-rtl runs the same two on the
+# RTL with the same top parameter.
+GATE_PCD_PARAMETERS := CODE_R=5
+GATE_PCD_SYNTH := $(BUILD)/synth-pcd-r5
+GATE_PCD_NETLIST := $(GATE_PCD_SYNTH)/$(PCD_TOP).v
+GATE_PCD_MODULES := test_pcd_corners test_pcd_reset_x
+GATE_PATH_test_pcd_corners := dv/tests $(DV_PATH)
+GATE_PATH_test_pcd_reset_x := dv/gate dv/model
+
+.PHONY: gate-pcd gate-pcd-rtl
+
+$(GATE_PCD_NETLIST): $(RTL_SOURCES) $(SDC) tools/synth.tcl
+	$(call synthesize,$(PCD_LIST),$(PCD_TOP),$(SDC),$(GATE_PCD_SYNTH),$(INCLUDE_DIRS),$(RESETS),,,$(GATE_PCD_PARAMETERS))
+	$(PYTHON) syn/report.py $(GATE_PCD_SYNTH)/summary.json
+
+gate-pcd: $(foreach module,$(GATE_PCD_MODULES),$(BUILD)/gate-pcd/netlist/$(module)/results.xml)
+	@$(PYTHON) tools/test_summary.py --save $(BUILD)/gate-pcd/netlist/summary.txt $^
+
+gate-pcd-rtl: $(foreach module,$(GATE_PCD_MODULES),$(BUILD)/gate-pcd/rtl/$(module)/results.xml)
+	@$(PYTHON) tools/test_summary.py --save $(BUILD)/gate-pcd/rtl/summary.txt $^
+
+$(BUILD)/gate-pcd/netlist/sources.f: $(GATE_PCD_NETLIST) FORCE
+	@mkdir -p $(@D)
+	@printf '%s\n' $(GATE_PCD_NETLIST) $(GATE_CELLS) > $@
+
+# Only the corner test with one and two wrong bits a row runs from its module.
+$(BUILD)/gate-pcd/%/test_pcd_corners/results.xml: export COCOTB_TEST_FILTER = ^test_pcd_corners\.SingleAndDoubleErrors$$
+$(BUILD)/gate-pcd/netlist/%/results.xml: SIM_ARGS += $(GATE_SIM_ARGS)
+$(BUILD)/gate-pcd/netlist/%/results.xml: SIM_TIMEOUT = $(GATE_TIMEOUT)
+$(BUILD)/gate-pcd/netlist/%/results.xml: SIM_THREADS = $(GATE_THREADS)
+$(BUILD)/gate-pcd/rtl/%/results.xml: SIM_ARGS += $(call sim_parameters,$(GATE_PCD_PARAMETERS))
+
+$(BUILD)/gate-pcd/netlist/%/results.xml: $(BUILD)/gate-pcd/netlist/sources.f FORCE
+	@$(call run_cocotb,$<,$(PCD_TOP),$*,$(@D),$(GATE_PATH_$*),gate-pcd/)
+
+$(BUILD)/gate-pcd/rtl/%/results.xml: $(PCD_LIST) FORCE
+	@$(call run_cocotb,$<,$(PCD_TOP),$*,$(@D),$(GATE_PATH_$*),gate-pcd-rtl/,$(INCLUDE_DIRS))
 
 # CODING PERFORMANCE
 # The decoder's bit-exact model against its floating-point reference, on the

@@ -277,3 +277,151 @@ the same figures as the RTL in both checks, and the same as on release 1.0.
 other runs. Synthesis of the netlist, when it is needed, adds about 5
 minutes on a loaded machine. The routed unit netlists and the other
 top-level transmitter tests were not run at gate level.
+
+Decoder
+-------
+
+The product-code decoder is simulated at gate level at r = 5
+(``CODE_R = 5``), not at its shipped size of r = 7. ``make gate-pcd``
+synthesizes the whole decoder at that size into ``build/synth-pcd-r5``, with
+the constraints of the framers and without RAM macros. The netlist has
+234,103 cells with 56,580 registers. It is simulated like the framers'
+netlists, at zero delay in four states with the cell models of the platform
+and their specify blocks off. Two checks run, and the target fails if
+either fails:
+
+- the top-level test ``test_pcd_corners.SingleAndDoubleErrors``, three
+  blocks with one or two wrong bits in chosen rows at low and middle
+  reliabilities, each drained and followed by a read of every counter, with
+  every output beat, ``irq_o`` and register read compared with the model in
+  every cycle,
+- ``test_pcd_reset_x.reset_from_x`` in ``dv/gate``, the reset check from
+  unknown state described below.
+
+``make gate-pcd-rtl`` runs the same two on the RTL, with r = 5 set as a top
+parameter of the simulation. The decoder's environment takes r from the
+width of ``in_data_i``, which the netlist keeps, so the top-level tests run
+unchanged at any of the three sizes. We chose the corner test because its
+blocks need correcting and it sends one block at a time, which keeps the
+64-edge spacing that complete blocks need below r = 7. The tests that send
+blocks back to back break that rule at r = 5.
+
+Size
+~~~~
+
+We measured the cost of a cycle at r = 3 and r = 5 and scaled it to the
+full-size netlist of the same RTL (3,267,676 cells with 769,268 registers).
+The time a cycle takes grows with the cell count, at 1.2 to 1.6 us a cell
+and cycle on two simulator threads of the loaded machine. The memory is
+scaled from the 2.4 GB of the reset check, because the top-level test also
+holds the environment and the model. The cycles at r = 7 come from runs of
+the same two checks on the RTL at full size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Cells
+     - Time a cycle
+     - Peak memory
+   * - r = 3
+     - 24,299
+     - 32 ms (reset check)
+     - not recorded
+   * - r = 5
+     - 234,103
+     - 0.27 to 0.38 s
+     - 2.4 to 4.4 GB
+   * - r = 7, scaled
+     - 3,267,676
+     - 3.8 to 5.3 s
+     - about 33 GB
+
+At full size the top-level test needs 1,067 cycles, or 68 to 94 minutes,
+and the reset check 2,111 cycles, or 2.2 to 3.1 hours. By this estimate
+the top-level test alone would end within two hours, with little margin, but
+the reset check would not, and neither fits in the 23 GB of the machine. We
+started the reset check once on the full-size netlist to see its memory.
+After 166 s the simulator had not yet reached time 0 and held 10.6 GB, still
+growing, and we stopped it there. The decoder is therefore run at r = 5,
+where both checks end in under ten minutes.
+
+Reset check from unknown state
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The watched outputs are ``out_valid_o``, ``out_start_o``, ``out_end_o``,
+``out_uncorr_o``, ``pready_o``, ``pslverr_o`` and ``irq_o``, and
+``prdata_o`` in every cycle in which ``pready_o`` is high. Every register
+starts at X. Every input is known from time 0 and is driven at the falling
+clock edge. The clock is low for one period and then toggles at 2222 ps.
+Each block is encoded by the model from random information, has three wrong
+bits at reliability 2 among values at reliability 7, and is followed by idle
+cycles up to 64 edges from its first beat. Each block that leaves is
+compared with the model's decoding of the block sent.
+
+The check runs these steps in one simulation:
+
+#. Both resets are low from time 0 for 8 rising edges and are released
+   together. After 16 idle cycles ID must read ``0x4B50_4344`` and CODE
+   must read r. The PROTO interrupt is enabled and the decoder is enabled.
+#. One block is sent, then a beat without ``in_start_i`` and then three more
+   blocks. All four must leave as the model decodes them, BLOCKS must read 4,
+   PROTO_ERRORS 1, and ``irq_o`` must be high.
+#. Three blocks are sent and ``rst_ni`` alone is pulsed low for 8 rising
+   edges once the first is complete, with the rest of the input dropped.
+   After release ``irq_o`` must still be high. Two new blocks must then
+   leave as decoded, and BLOCKS must read 2, so none of the blocks sent
+   before the pulse came out.
+#. One block is sent, and once it is complete ``preset_ni`` alone is pulsed
+   low for 8 rising edges, with an APB read of ID started in the same cycle.
+   The read must complete with the ID after the release. ``irq_o`` must then
+   be low and CTRL, IRQ_STATUS, IRQ_ENABLE and BLOCKS must read zero. The
+   block must still leave as decoded, and BLOCKS must then read 1.
+#. With the decoder disabled, a block is sent and nothing may leave in the
+   next 300 cycles. The decoder is enabled again, and a new block must
+   leave as decoded, with BLOCKS reading 1.
+
+The outputs are sampled at every falling edge from the one after the second
+rising edge of step 1 to the end of the test, and one bit that is X or Z
+fails the test. While ``rst_ni`` is in force ``out_valid_o`` and the three
+flags must be zero, and while ``preset_ni`` is in force ``pready_o`` and
+``irq_o`` must be zero. The flags must also be zero whenever ``out_valid_o``
+is low.
+
+We also watched the outputs once from the first falling edge of step 1, on
+the RTL and on the netlist at r = 5. On both, ``out_valid_o``, the three
+flags and ``irq_o`` were X in the first sample and known from the second
+on, so the check sees an unknown output and starts where the internal
+resets have taken hold. This run is not part of ``make gate-pcd``.
+
+Results
+~~~~~~~
+
+Each check was last run with seed 1 by ``make gate-pcd`` and
+``make gate-pcd-rtl``, the netlist on two simulator threads a check beside
+other runs. The netlist gave the same figures as the RTL in both checks.
+``make gate-pcd-rtl`` was run again after the delivery, start and array
+assertions were added to the RTL, and passed with the same figures. The
+netlist was not simulated again, because synthesis leaves those assertions
+out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - RTL at r = 5 (``make gate-pcd-rtl``)
+     - Netlist at r = 5 (``make gate-pcd``)
+   * - ``test_pcd_corners.SingleAndDoubleErrors``
+     - passed, 779 cycles compared, 3 blocks delivered with 49 corrected
+       bits and none uncorrectable, latency 202 to 204 edges, 39 output
+       beats and 18 register reads matched, 2.7 s of simulation
+     - passed, the same figures, 299 s of simulation
+   * - ``test_pcd_reset_x.reset_from_x``
+     - passed, 1,713 cycles, no unknown sample, 8 blocks compared,
+       6.0 s of simulation
+     - passed, the same figures, 476 s of simulation
+
+Synthesis at r = 5 took 51 s. ``make gate-pcd`` then took 8 min 46 s with
+both checks side by side. Both checks also passed on the RTL at r = 7, in
+18 s and 43 s of simulation, with the same block outcomes. The other
+top-level decoder tests and the routed netlists were not run at gate level.

@@ -1,6 +1,7 @@
 import random
 import time
 
+import cocotb
 import numpy as np
 import pyuvm
 from cocotb.triggers import ClockCycles, Event, First, Timer
@@ -8,7 +9,7 @@ from cocotb.triggers import ClockCycles, Event, First, Timer
 from kpf_env.base_test import DEFAULT_SEED, mixed_seed, run_seed
 from kpf_env.report import ErrorLog
 from kpf_env.signals import CLOCK_PERIOD_PS
-from kpf_model.pcd_code import PcdCode, pack_input_beats, unpack_output_beats
+from kpf_model.pcd_code import CODE_SIZES, PcdCode, pack_input_beats, unpack_output_beats
 from kpf_model.pcd_regs import COUNTERS, address_of
 
 from .env import PcdEnv
@@ -16,6 +17,16 @@ from .stimulus import Beat, BlockMaker, Idle, Until, block_items
 
 COUNTED = {"BLOCKS": "blocks", "UNCORR_BLOCKS": "uncorr", "CORRECTED_BITS": "corrected", "PROTO_ERRORS": "proto"}
 LATENCY_BOUND = 256              # last input beat to first output beat, in edges
+SOFT_BITS = 4
+
+
+def code_r_of(dut):
+    """r of the design under test, from in_data_i, which carries two rows of 2^r soft values."""
+    width = len(dut.in_data_i)
+    for r in CODE_SIZES:
+        if width == 2 * SOFT_BITS << r:
+            return r
+    raise ValueError(f"in_data_i has {width} bits, which fits no code size of {CODE_SIZES}")
 
 
 class PcdBaseTest(pyuvm.uvm_test):
@@ -29,12 +40,12 @@ class PcdBaseTest(pyuvm.uvm_test):
 
     seed = 1
     bound = 20000                    # cycles, for the watchdog
-    code_r = 7
     enable_on_start = True           # CTRL.EN is set before body()
     irq_enable = 0x3                 # IRQ_ENABLE written before body()
 
     def build_phase(self):
         self.env = PcdEnv("env", self)
+        self.code_r = code_r_of(cocotb.top)
         self.checks = ErrorLog(keep=40)
         self.own_seed = self.seed
         self.run_seed = run_seed()
