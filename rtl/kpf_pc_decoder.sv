@@ -243,6 +243,56 @@ module kpf_pc_decoder
   `KPF_ASSERT_CLK(a_one_load, clk_i, rst_dp_n, $onehot0(load))
   `KPF_ASSERT_CLK(a_load_with_take, clk_i, rst_dp_n, (load != '0) == take)
 
+`ifndef SYNTHESIS
+  // DELIVERY ORDER
+  // Load edges of the started blocks are kept in order. The oldest leaves
+  // at max(L + OUT_DELAY, F + K/2), where F is the edge of the previous
+  // first beat since the reset. The ring holds more blocks than the three
+  // arrays and two output buffers can.
+  localparam int unsigned IN_FLIGHT = 8;
+
+  int unsigned edges_q;
+  int unsigned load_edge_q[IN_FLIGHT];
+  int unsigned started_q;
+  int unsigned delivered_q;
+  int unsigned first_edge_q;
+  int unsigned due_edge;
+  logic first_beat;
+
+  assign first_beat = out_valid_o && out_start_o;
+
+  always_comb begin
+    due_edge = load_edge_q[delivered_q%IN_FLIGHT] + OUT_DELAY;
+    if ((delivered_q != 0) && (first_edge_q + K / 2 > due_edge)) begin
+      due_edge = first_edge_q + K / 2;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_dp_n) begin
+    if (!rst_dp_n) begin
+      edges_q      <= 0;
+      started_q    <= 0;
+      delivered_q  <= 0;
+      first_edge_q <= 0;
+    end else begin
+      edges_q <= edges_q + 1;
+      if (take) begin
+        load_edge_q[started_q%IN_FLIGHT] <= edges_q;
+        started_q <= started_q + 1;
+      end
+      if (first_beat) begin
+        delivered_q  <= delivered_q + 1;
+        first_edge_q <= edges_q;
+      end
+    end
+  end
+
+  `KPF_ASSERT_CLK(a_in_flight, clk_i, rst_dp_n, started_q - delivered_q <= IN_FLIGHT)
+  `KPF_ASSERT_CLK(a_deliver_started, clk_i, rst_dp_n, first_beat |-> started_q != delivered_q)
+  `KPF_ASSERT_CLK(a_deliver_due, clk_i, rst_dp_n,
+                  started_q != delivered_q |-> first_beat == (edges_q == due_edge))
+`endif
+
   // Outputs are known once their internal resets are released
   `KPF_ASSERT_CLK(a_out_known, clk_i, rst_dp_n, !$isunknown({out_valid_o, out_start_o, out_end_o,
                                                              out_uncorr_o}))

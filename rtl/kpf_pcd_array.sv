@@ -192,6 +192,59 @@ module kpf_pcd_array
         check_known_q && row_read_hit |-> rd_soft_o[CHECK_ROW%LINES][CHECK_COL] == check_soft_q)
     `KPF_COVER(c_col_read_of_row_write, check_known_q && check_by_row_q && col_read_hit)
   end
+
+  // SHADOW ARRAY
+  // Every position is also kept in a plain [row][column] copy, and every
+  // line read by rows or columns must match it.
+  logic [N-1:0][N-1:0][SOFT_W-1:0] shadow_soft_q;
+  logic [N-1:0][N-1:0][EXT_W-1:0] shadow_ext_q;
+  logic shadow_known_q;
+  logic [LINES-1:0][N-1:0][SOFT_W-1:0] shadow_rd_soft;
+  logic [LINES-1:0][N-1:0][EXT_W-1:0] shadow_rd_ext;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_known_q <= 1'b0;
+    end else if (load_i) begin
+      shadow_known_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load_i) begin
+      shadow_soft_q <= load_soft_i;
+      for (int row = 0; row < N; row++) begin
+        shadow_ext_q[row] <= '0;
+      end
+    end else if (wr_en_i) begin
+      for (int line = 0; line < LINES; line++) begin
+        for (int pos = 0; pos < N; pos++) begin
+          if (wr_col_i) begin
+            shadow_ext_q[pos][INDEX_W'(32'(wr_cycle_i)*LINES+line)] <= wr_ext_i[line][pos];
+          end else begin
+            shadow_ext_q[INDEX_W'(32'(wr_cycle_i)*LINES+line)][pos] <= wr_ext_i[line][pos];
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int line = 0; line < LINES; line++) begin
+      for (int pos = 0; pos < N; pos++) begin
+        if (rd_col_i) begin
+          shadow_rd_soft[line][pos] = shadow_soft_q[pos][INDEX_W'(32'(rd_cycle_i)*LINES+line)];
+          shadow_rd_ext[line][pos]  = shadow_ext_q[pos][INDEX_W'(32'(rd_cycle_i)*LINES+line)];
+        end else begin
+          shadow_rd_soft[line][pos] = shadow_soft_q[INDEX_W'(32'(rd_cycle_i)*LINES+line)][pos];
+          shadow_rd_ext[line][pos]  = shadow_ext_q[INDEX_W'(32'(rd_cycle_i)*LINES+line)][pos];
+        end
+      end
+    end
+  end
+
+  `KPF_ASSERT(a_read_shadow,
+              shadow_known_q |-> (rd_soft_o == shadow_rd_soft) && (rd_ext_o == shadow_rd_ext))
 `endif
 
 endmodule

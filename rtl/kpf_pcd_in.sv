@@ -170,6 +170,23 @@ module kpf_pcd_in
   end
 
   `KPF_ASSERT(a_take_in_order, take_i |-> number_q[read_buffer_q] == taken_q)
+
+  // Edge of each buffer's last beat, against which its take is timed
+  int unsigned edges_q;
+  int unsigned last_edge_q[NUM_BUFFERS];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      edges_q <= 0;
+    end else begin
+      edges_q <= edges_q + 1;
+      if (last) begin
+        last_edge_q[write_buffer_q] <= edges_q;
+      end
+    end
+  end
+
+  `KPF_ASSERT(a_start_wait_block, take_i |-> edges_q - last_edge_q[read_buffer_q] <= LOAD_WAIT_MAX)
 `endif
 
 endmodule

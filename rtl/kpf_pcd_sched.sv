@@ -221,6 +221,19 @@ module kpf_pcd_sched
     `KPF_ASSERT(a_load_spacing,
                 load_o[array] |-> !loaded_q[array] || (since_load_q[array] >= ARRAY_BUSY_EDGES - 1))
   end
+
+  // A ready block starts at the next load edge, counted from edge 0, whose
+  // array has been free since its block's eighth window.
+  logic [ARRAY_W-1:0] load_edge_array;
+  logic load_edge;
+  logic load_edge_free;
+
+  assign load_edge = (edges_q != 0) && (edges_q % WINDOW_CYCLES == 0);
+  assign load_edge_array = ARRAY_W'((edges_q / WINDOW_CYCLES) % NUM_ARRAYS);
+  assign load_edge_free = !loaded_q[load_edge_array] ||
+      (since_load_q[load_edge_array] >= ARRAY_BUSY_EDGES - 1);
+
+  `KPF_ASSERT(a_take_rule, take_o == (ready_i && load_edge && load_edge_free))
 `endif
 
 endmodule
