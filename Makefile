@@ -248,7 +248,7 @@ synth-tx:
 	$(call synthesize,$(TX_LIST),$(TX_TOP),$(TX_SDC),$(BUILD)/synth-tx,$(INCLUDE_DIRS),$(RESETS),,$(TX_SYNTH_UNITS))
 	$(PYTHON) syn/report.py $(BUILD)/synth-tx/summary.json
 
-# The decoder is synthesized whole at full size, in about 20 minutes and
+# The decoder is synthesized whole at full size, in 10 to 20 minutes and
 # 9 GB on three threads. A unit is timed at the registers its paths end on,
 # so the lines from the arrays count with the SISOs. The register count is
 # printed beside the plan's figure, which is no limit.

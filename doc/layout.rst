@@ -324,7 +324,7 @@ by ``make synth-pcd`` (see the README's measured results).
      - Registers
    * - kpf_pcd_csr
      - 1
-     - 1,117
+     - 1,100
      - 232
    * - kpf_pcd_sched
      - 1
@@ -354,10 +354,12 @@ by ``make synth-pcd`` (see the README's measured results).
 Results
 ~~~~~~~
 
-The figures are from one run of ``make -j2 PNR_CORES=2 pnr-pcd`` into an
-empty build folder, two units at a time on a machine shared with other
-jobs. Every unit passed. Slack is in ps and the times are in seconds. Cells
-and area leave out fill, decap and tap cells.
+The figures are from one run of ``make -j2 PNR_CORES=2 pnr-pcd`` on the RTL
+of release 1.0 into an empty build folder, two units at a time on a machine
+shared with other jobs. It took 12 minutes 10 seconds with the gate-level
+runs of ``make gate-pcd``. Every unit passed, and so did both gate-level
+runs. Slack is in ps and the times are in seconds. Cells and area leave out
+fill, decap and tap cells.
 
 .. list-table::
    :header-rows: 1
@@ -373,15 +375,15 @@ and area leave out fill, decap and tap cells.
      - Equivalence
      - Synthesis, layout, check (s)
    * - pcd_csr
-     - 1,410
-     - 193.3
-     - 415.2
-     - 25.9
-     - 667.3
-     - 15.3
+     - 1,385
+     - 192.8
+     - 442.9
+     - 20.5
+     - 666.5
+     - 14.3
      - 0
      - equivalent
-     - 3, 122, 9
+     - 1, 40, 3
    * - pcd_sched
      - 1,034
      - 151.4
@@ -391,7 +393,7 @@ and area leave out fill, decap and tap cells.
      - 10.4
      - 0
      - equivalent
-     - 3, 111, 8
+     - 1, 37, 1
    * - pcd_siso
      - 25,184
      - 3,405.0
@@ -401,7 +403,7 @@ and area leave out fill, decap and tap cells.
      - 4.4
      - 0
      - equivalent
-     - 24, 378, 95
+     - 7, 92, 19
    * - pcd_out
      - 7,795
      - 1,103.5
@@ -411,7 +413,7 @@ and area leave out fill, decap and tap cells.
      - 9.2
      - 0
      - equivalent
-     - 5, 155, 20
+     - 1, 51, 4
    * - pcd_in
      - 38,823
      - 5,016.4
@@ -421,7 +423,7 @@ and area leave out fill, decap and tap cells.
      - 20.7
      - 0
      - equivalent
-     - 12, 437, 53
+     - 5, 141, 10
    * - pcd_array
      - 85,414
      - 9,805.6
@@ -431,7 +433,7 @@ and area leave out fill, decap and tap cells.
      - 13.5
      - 0
      - equivalent
-     - 30, 864, 28
+     - 8, 300, 22
    * - reset_sync
      - 11
      - 1.4
@@ -441,7 +443,7 @@ and area leave out fill, decap and tap cells.
      - 11.3
      - 0
      - equivalent
-     - 1, 225, 5
+     - 0, 51, 1
 
 Every net was routed, and no equivalence check needed unknown values taken
 as don't care.
@@ -457,8 +459,8 @@ Notes on the decoder
 - The least setup margin is kpf_pcd_array's 245.3 ps at WC, on the read
   path from ``rd_cycle_i`` through a select of about 280 loads to
   ``rd_soft_o``. At r = 7 that select drives four times as many lines.
-  Synthesis of the full decoder (``make synth-pcd``) keeps +14.1 ps on its
-  layout estimate, in a SISO, with every path of the array at +14.1 ps or
+  Synthesis of the full decoder (``make synth-pcd``) keeps +4.8 ps on its
+  layout estimate, in a SISO, with every path of the array at +4.8 ps or
   more.
 - Not run: a layout of the whole decoder at any size, a layout at r = 7, and
   simulation of the routed unit netlists. The gate-level runs of the

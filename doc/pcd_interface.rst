@@ -279,7 +279,7 @@ both set, and follows them by one cycle.
    * - ``0x004``
      - VERSION
      - RO
-     - ``0x0000_0001``
+     - ``0x0001_0000``
      - major in 31:16, minor in 15:0
    * - ``0x008``
      - CTRL

@@ -40,7 +40,7 @@ package kpf_pcd_pkg;
 
   // REGISTERS
   localparam logic [31:0] PCD_ID_VALUE = 32'h4B50_4344;
-  localparam logic [31:0] PCD_VERSION_VALUE = 32'h0000_0001;
+  localparam logic [31:0] PCD_VERSION_VALUE = 32'h0001_0000;
   localparam logic [NUM_HALF-1:0][ALPHA_W-1:0] ALPHA_RESET = 32'h8765_4320;
   localparam logic [NUM_HALF-1:0][BETA_W-1:0] BETA_RESET = 32'hFEDC_A864;
   localparam int unsigned CORR_BLOCK_W = 15;  // corrected bits of a block at r = 7, up to 16,384
@@ -67,15 +67,6 @@ package kpf_pcd_pkg;
     logic uncorr;
     logic [CORR_BLOCK_W-1:0] corrected;
   } pcd_block_event_t;
-
-  // Line geometry of a code size r
-  function automatic int unsigned pcd_n(int unsigned code_r);
-    return 1 << code_r;
-  endfunction
-
-  function automatic int unsigned pcd_k(int unsigned code_r);
-    return (1 << code_r) - code_r - 1;
-  endfunction
 
   // A position carries information unless it is 0 or a power of two
   function automatic logic pcd_is_info(int unsigned pos);

@@ -139,7 +139,7 @@ def test_read_write_types():
         done = bench.write(name, 0x1234_5678)
         assert not done.slverr, name
     assert bench.read("ID") == ID_VALUE
-    assert bench.read("VERSION") == 1
+    assert bench.read("VERSION") == 0x0001_0000
     assert bench.read("CODE") == 7
     for name in COUNTERS:
         assert bench.read(name) == 0

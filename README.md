@@ -120,8 +120,8 @@ schedule, registers and resets.
   order.
 - Protocol errors, enable changes, saturating clear-on-read counters, W1C
   interrupts, and the framers' two reset domains with blocking flags.
-- The code size r is a parameter (3, 5 or 7) for unit tests and proofs. The
-  top-level tests run at r = 7.
+- The code size r is a parameter (3, 5 or 7) for unit tests, proofs, the
+  layout and the gate-level runs. The top-level tests run at r = 7.
 
 ## Layout
 
@@ -157,10 +157,11 @@ CI aims at half an hour but takes longer. On a machine of 8 cores, shared
 with two proof runs, `.ci/run` took 43 minutes up to `make coverage-check`
 and `make mutants` about 5 more. The decoder's modules simulate the
 full-size top, and test_pcd_rate and test_pcd_burst, with 200 blocks in
-each test, took about 7 minutes each. `make synth` and `make synth-tx` synthesize and time each
-block at full size. `make pnr` and `make pnr-tx` are the release checks of
-layout, equivalence and gate-level runs (doc/layout.rst and
-doc/gate_level.rst), and they run outside CI. tools/README.rst gives the tool
+each test, took about 7 minutes each. `make synth`, `make synth-tx` and
+`make synth-pcd` synthesize and time each block at full size. `make pnr`,
+`make pnr-tx` and `make pnr-pcd` are the release checks of layout,
+equivalence and gate-level runs (doc/layout.rst and doc/gate_level.rst), and
+they run outside CI. The decoder is laid out unit by unit at r = 5. tools/README.rst gives the tool
 that runs each step and their versions.
 
 CI runs the default SEED of 1, under which every top-level test draws its
@@ -252,21 +253,47 @@ is in ps.
 |---|---|---|---|
 | Latency, last input beat to first output beat | at most 256 cycles, the bound of the interface specification | 201 to 224 edges for every block of the rate and burst tests, and 202 for every block at full rate | `make test` (test_pcd_rate, test_pcd_burst) |
 | Sustained rate, input valid in every cycle | one block per 64 cycles | 200 blocks over 12,796 cycles at the output (63.98 cycles per block), and 63.96 to 64.04 over the 200 blocks that follow each burst | `make test` (test_pcd_rate, test_pcd_burst) |
-| Blocks lost, repeated or out of order | none | none, with every output field, `irq_o` and every APB completion compared with the model at every edge: 31 top-level tests passed, none failed (30 tests and the run from random start values) | `make test` (test_pcd_* modules) |
+| Blocks lost, repeated or out of order | none | none, with every output field, `irq_o` and every APB completion compared with the model at every edge: 33 top-level tests passed, none failed (32 tests and the run from random start values) | `make test` (test_pcd_* modules) |
 | SISO lines against the model's line decoder | every line | 8 of 8 tests passed at r = 7 and 8 of 8 at r = 5 | `make test` (pcd_siso_r7, pcd_siso_r5) |
 | Coding performance at an output BER of 1e-4, BPSK over AWGN | the bit-exact model within 0.5 dB of a floating-point Chase-Pyndiah decoder of the same code, p and iterations | model 4.23 dB Eb/N0 (input BER 1.55e-2), floating point 4.03 dB (1.74e-2), 0.19 dB apart | `make perf` |
-| Cells, registers (full size, r = 7, slow corner) | registers about 800,000 in the plan, no limit | 3,267,676 cells, 769,268 registers (0.96 of the plan): arrays 442,368, input buffers 131,086, SISOs 163,008, output 32,348, registers and schedule 452, synchronizers 6 | `make synth-pcd` |
-| Setup slack at 450 MHz (2222 ps), full size | at least 0 in every unit, ideal clock and layout estimate | +56.0 ps ideal clock (csr, penable_i to a counter) and +14.1 ps layout estimate (a SISO, alpha to the R' magnitude), every unit +56.0 ps or more on the ideal clock and +14.1 ps or more on the estimate | `make synth-pcd` |
+| Cells, registers (full size, r = 7, slow corner) | registers about 800,000 in the plan, no limit | 3,269,134 cells, 769,268 registers (0.96 of the plan): arrays 442,368, input buffers 131,086, SISOs 163,008, output 32,348, registers and schedule 452, synchronizers 6 | `make synth-pcd` |
+| Setup slack at 450 MHz (2222 ps), full size | at least 0 in every unit, ideal clock and layout estimate | +274.0 ps ideal clock (csr) and +4.8 ps layout estimate (a SISO, alpha to the R' magnitude), every unit +274.0 ps or more on the ideal clock and +4.8 ps or more on the estimate | `make synth-pcd` |
 | Layout at r = 5, every unit at WC and BC | every net routed, no router DRC, no negative setup or hold slack, each routed netlist equal to its RTL | 7 of 7 units passed (pcd_csr, pcd_sched, pcd_siso, pcd_out, pcd_in, pcd_array, reset_sync), least setup slack 245.3 ps (pcd_array, WC), least hold slack 4.4 ps (pcd_siso, BC) | `make pnr-pcd` |
+| Proofs at r = 3 (arrays also at r = 5) | codewords, array transposition, start order and wait, window ownership, output order, each also an assertion in simulation | 12 tasks passed, none bounded: k-induction at depth 2 with its induction step, or abc pdr, and 4 covers reached (doc/test_plan.rst, Decoder proofs) | `make formal` |
+| Line and branch coverage | 90% of the decoder's RTL | 100% of lines (923/923) and of branches (1877/1877) after 4 exclusions of 23 points, each with its reason in dv/coverage/pcd_exclusions.txt, over 48 tests under Verilator | `make coverage coverage-check` |
+| Cover points of the test plan | every bin hit or excluded with its reason | 32 of 32 bins hit, 7 excluded (more than 10 valid candidates, a line without a competitor) | `make coverage coverage-check` |
+| Gate level at r = 5, synthesized netlist | one top-level test and the reset check from unknown state pass | test_pcd_corners.SingleAndDoubleErrors and test_pcd_reset_x passed on the netlist of 234,103 cells and on the RTL; at full size the netlist would need about 33 GB (doc/gate_level.rst) | `make gate-pcd`, `make gate-pcd-rtl` |
 | Mutants | every one killed or proven equivalent, at most two waived | 30 rows (M62 to M91): 29 killed, one of them (M86) by another existing test named in the table, M73 proven equivalent by `mutants/prove.py M73`, none waived | `make mutants` |
 
 ## Release
 
-The decoder is not released. Every unit of its plan is in the RTL and wired,
-and no test is listed as a known failure, but its closure (coverage, proofs,
-full-size synthesis, layout, equivalence and gate-level runs) is not done.
-Its VERSION register reads 0x0000_0001, as KPF_PCD_VERSION_VALUE in
-sw/kpf_pc_decoder_regs.h does.
+This is release 1.0 of kpf_pc_decoder. Every feature of its plan is in the
+RTL and wired, no test is listed as a known failure, and the VERSION
+register reads 0x0001_0000, as KPF_PCD_VERSION_VALUE in
+sw/kpf_pc_decoder_regs.h does. We ran these on the RTL of this release:
+
+- `make test-pcd` and `make test-model`: 49 passed for the decoder (33
+  top-level tests with the run from random start values, and 16 SISO unit
+  tests), 198 model tests passed, none failed, none listed as known.
+- `make synth-pcd`: the whole decoder at full size, with every unit at
+  +274.0 ps or more on the ideal clock and +4.8 ps or more on the layout
+  estimate.
+- `make pnr-pcd`: every unit laid out at r = 5 at WC and BC with every net
+  routed, no router DRC and no negative setup or hold slack, every routed
+  netlist proved equal to its RTL, and both gate-level checks passed on the
+  synthesized netlist at r = 5.
+- The decoder's part of `make coverage coverage-check` (all 48 tests under
+  Verilator passed, every line and branch hit after the exclusions, all
+  cover bins hit).
+
+The 12 decoder proofs of `make formal` ran on the RTL just before the
+VERSION value and the simulation checks of delivery order went in, which the
+proofs do not read. `make perf` last ran before the model took the hook that
+samples its line decoding for the cover points, which changes no result.
+`make mutants` runs in CI. We did not lay out the
+decoder at r = 7 or in one piece, simulate a netlist at full size, a routed
+netlist or a netlist with timing, or run the decoder's tests at another SEED
+in CI.
 
 This is release 1.0 of kpf_tx_framer. Every feature of its plan is in the
 RTL and wired, no test is listed as a known failure, and the VERSION register
@@ -337,29 +364,45 @@ or run more than one seed in CI. The known issues below list what remains.
 
 Decoder:
 
-- The decoder has no synthesis, layout, coverage or gate-level target yet,
-  and `make formal` holds no proof of it. Its register count is not measured
-  against the plan's 800,000.
+- The decoder is laid out only at r = 5, unit by unit, because one array at
+  r = 7 is about 628,000 cells. At full size it is synthesized and timed
+  whole, where the least margin is +4.8 ps on the layout estimate, from a
+  SISO's alpha register through the scaling of W to the magnitude of R'.
+  The same RTL less the VERSION value and the simulation checks gave +14.1 ps
+  on that path, because synthesis trades spare time for area differently
+  from run to run. The full-size arrays and SISOs were never placed, so that
+  margin is an estimate only.
+- The gate-level runs use the synthesized netlist at r = 5 and zero delay.
+  At full size the netlist would need about 33 GB and its reset check 2 to 3
+  hours (doc/gate_level.rst).
+- The proofs run at r = 3 (the arrays also at r = 5). Delivery in arrival
+  order is proved as a chain of three unit proofs, not end to end, and the
+  held output case, the input spacing rule, the register path of the tables
+  and the count of corrected bits are not proved. Assertions check them in
+  simulation.
 - A position without a competitor takes beta with the decision's sign as its
   extrinsic value, not the soft output less R' that the plan gives. With the
   plan's rule every clean block came out uncorrectable (review case PR-5).
 - At full size the simulator runs about 20 to 30 ms a cycle while blocks are
-  decoding, so test_pcd_rate and test_pcd_burst take about 7 minutes each
-  in `make test`, and CI takes about 48 minutes against the half hour it
-  aims at.
-- No block-level test runs below r = 7. The rule that blocks end at least 64
-  edges apart there is checked only by the assertion a_no_overwrite.
-- Counter saturation is checked in the register model's tests, not at the
-  ports, where it would take about 1.7 million blocks.
-- A line has 8, 9 or 10 valid candidates, never more, so the SISO tests reach
-  those three counts only.
-- Cover points are written in the RTL (a block held behind the one before, a
-  wait of 24 edges, all arrays busy), but the simulator does not count them,
-  so their hits were read from the model's schedule, not from the design.
+  decoding, and Verilator about as fast, so test_pcd_rate and test_pcd_burst
+  take 7 to 11 minutes each in `make test` and `make coverage`.
+- No block-level test runs below r = 7 in `make test`. The rule that blocks
+  end at least 64 edges apart there is checked by the assertion
+  a_no_overwrite, and assumed by the schedule proof.
+- A line has 8, 9 or 10 valid candidates and always has a competitor, so six
+  bins of the candidate count and one of the competitor count are excluded
+  with the argument of doc/test_plan.rst, which was checked with the model
+  exhaustively at r = 3 and r = 5 only.
+- The SystemVerilog cover points in the RTL are not counted by the
+  simulator. The decoder's cover points are sampled from the models that run
+  in lock step beside the design instead.
 - STATUS.BUSY is compared with the register model in the register and reset
   tests only.
 - The AWGN points of test_pcd_awgn are picked at run time from a sweep of the
   model on a fixed seed, so they move if the model changes.
+- The three cover hooks (receiver, transmitter, decoder) each wrap the test
+  runner in the same way, and the W1C interrupt logic is written out in each
+  of the three register blocks, instead of being shared.
 
 Transmitter:
 
@@ -390,8 +433,6 @@ Transmitter:
   same reason as in kpf_dec_port.
 - The gate-level run of the transmitter covers one test, on the synthesized
   netlist at zero delay. The whole transmitter was not laid out in one piece.
-- The transmitter's cover hook repeats the receiver's (15 lines) instead of
-  sharing one patch of the test runner.
 
 Receiver:
 
