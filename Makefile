@@ -59,7 +59,7 @@ endef
 RTL_SOURCES := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f)
 VERILATOR_BUILD := $(BUILD)/test-verilator$(if $(LINE_COVERAGE),-coverage)
 
-.PHONY: all lint format-check elab test test-tx test-pcd test-model perf test-verilator test-verilator-tx coverage coverage-check formal synth pnr gate gate-rtl \
+.PHONY: all lint format-check elab test test-tx test-pcd test-model perf test-verilator test-verilator-tx test-verilator-pcd coverage coverage-check formal synth pnr gate gate-rtl \
 	mutants clean FORCE
 .DELETE_ON_ERROR:
 
@@ -200,6 +200,23 @@ $(VERILATOR_BUILD)/model/tx/$(TX_TOP): $(RTL_SOURCES)
 $(VERILATOR_BUILD)/tx/%/results.xml: $(VERILATOR_BUILD)/model/tx/$(TX_TOP) FORCE
 	@$(call run_cocotb_verilator,$(VERILATOR_BUILD)/model/tx,$(TX_TOP),$*,$(@D),dv/tests $(DV_PATH),tx/,$(if $(LINE_COVERAGE),kpf_tx_env.cover_hook))
 
+# The decoder's modules on a model of their own at the shipped size, and its
+# unit testbenches
+pcd_cover_hook = $(if $(LINE_COVERAGE),kpf_pcd_env.cover_hook)
+
+# The two longest modules are named first, so that make -j starts them early.
+PCD_LONG_MODULES := $(filter test_pcd_rate test_pcd_burst,$(PCD_MODULES))
+
+test-verilator-pcd: $(foreach module,$(PCD_LONG_MODULES) $(filter-out $(PCD_LONG_MODULES),$(PCD_MODULES)),$(VERILATOR_BUILD)/pcd/$(module)/results.xml) \
+	$(foreach run,$(call unit_runs,$(PCD_UNITS)),$(VERILATOR_BUILD)/$(run)/results.xml)
+	@$(PYTHON) tools/test_summary.py --known $(KNOWN_FAILURES) --save $(VERILATOR_BUILD)/summary-pcd.txt $^
+
+$(VERILATOR_BUILD)/model/pcd/$(PCD_TOP): $(RTL_SOURCES)
+	$(call build_verilator,$(PCD_LIST),$(PCD_TOP),$(@D),$(INCLUDE_DIRS))
+
+$(VERILATOR_BUILD)/pcd/%/results.xml: $(VERILATOR_BUILD)/model/pcd/$(PCD_TOP) FORCE
+	@$(call run_cocotb_verilator,$(VERILATOR_BUILD)/model/pcd,$(PCD_TOP),$*,$(@D),dv/tests $(DV_PATH),pcd/,$(pcd_cover_hook))
+
 # Each block is reported from its own runs, so that the shared files count
 # only where that block simulates them. The reports are written even when a
 # test fails, so that its holes can be read, and the target still fails.
@@ -207,11 +224,15 @@ COVERAGE_RUNS := $(BUILD)/test-verilator-coverage
 
 coverage:
 	@mkdir -p $(COVERAGE_RUNS) && rm -f $(COVERAGE_RUNS)/tests.failed
-	$(MAKE) -k LINE_COVERAGE=1 test-verilator test-verilator-tx || touch $(COVERAGE_RUNS)/tests.failed
-	$(call coverage_report,$(BUILD)/coverage,$$(find $(COVERAGE_RUNS)/top $(COVERAGE_RUNS)/unit -name coverage.dat))
+	$(MAKE) -k LINE_COVERAGE=1 test-verilator-pcd test-verilator test-verilator-tx || touch $(COVERAGE_RUNS)/tests.failed
+	$(call coverage_report,$(BUILD)/coverage,$$(find $(COVERAGE_RUNS)/top $(COVERAGE_RUNS)/unit -name coverage.dat \
+		-not -path '$(COVERAGE_RUNS)/unit/pcd_*'))
 	$(call coverage_report,$(BUILD)/coverage-tx,$$(find $(COVERAGE_RUNS)/tx -name coverage.dat))
+	$(call coverage_report,$(BUILD)/coverage-pcd,$$(find $(COVERAGE_RUNS)/pcd \
+		$(addprefix $(COVERAGE_RUNS)/unit/,$(PCD_UNITS)) -name coverage.dat))
 	@if [ -e $(COVERAGE_RUNS)/tests.failed ]; then \
-		echo "error: tests failed under Verilator, see $(COVERAGE_RUNS)/summary.txt and summary-tx.txt"; exit 1; fi
+		echo "error: tests failed under Verilator, see $(COVERAGE_RUNS)/summary.txt, summary-tx.txt and summary-pcd.txt"; \
+		exit 1; fi
 
 # Line and branch figures after the exclusions, and the cover points of the test plan, for each block.
 # Named with coverage, the check waits for it, so that make -j cannot read the data of the last run.
@@ -225,6 +246,11 @@ coverage-check: $(filter coverage,$(MAKECMDGOALS))
 		--exclusions dv/coverage/tx_exclusions.txt || status=1; \
 	$(PYTHON) dv/coverage/cover_report.py $(COVERAGE_RUNS)/tx --block tx \
 		--exclusions dv/coverage/tx_cover_exclusions.txt || status=1; \
+	echo "DECODER"; \
+	$(PYTHON) dv/coverage/check.py $(BUILD)/coverage-pcd/coverage.info --list $(PCD_LIST) \
+		--exclusions dv/coverage/pcd_exclusions.txt || status=1; \
+	$(PYTHON) dv/coverage/cover_report.py $(COVERAGE_RUNS)/pcd --block pcd \
+		--exclusions dv/coverage/pcd_cover_exclusions.txt || status=1; \
 	exit $$status
 
 # PROOFS

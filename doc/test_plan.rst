@@ -795,7 +795,333 @@ output line with the model's line decoder.
        cannot occur, because at most 2 of the 8 patterns of even parity can
        meet the syndrome)
      - pcd_siso_r7 and pcd_siso_r5 (eight tests each)
+   * - Every phase of the load window, waits of 1 and 24 edges, and an
+       output block held behind the one before
+     - test_pcd_cover.ScheduleCorners
+   * - Each counter carried past its top, then cleared by its read
+     - test_pcd_cov_counters.CovCounterSaturation
 
-Counter saturation is checked in the register model's pytest tests only. The
-fastest way to count at the ports adds about 2,600 corrected bits per block,
-so reaching 2^32 would take about 1.7 million blocks.
+Counting to saturation at the ports would take about 1.7 million blocks, so
+``test_pcd_cov_counters`` places each counter just below the top instead
+(see Decoder line and branch coverage), and the register model's pytest
+tests check saturation of every counter.
+
+Decoder proofs
+~~~~~~~~~~~~~~
+
+``make formal`` proves the decoder's units at r = 3, and the array also at
+r = 5. The schedule proof assumes the input rule of the interface
+specification that complete blocks end 64 edges or more apart. The tables
+of alpha and beta are free inputs there. Every proof below passed, and
+k-induction at depth 2 passed its induction step, so none is bounded. Each
+property is also a concurrent assertion in the RTL, checked in every
+simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Property
+     - Proof (task, engine)
+     - Assertion in simulation
+   * - Every candidate and every decision is a codeword of the line code
+     - kpf_pcd_siso_layer2 on the lemmas of layer0 and layer1, k-induction
+     - a_cand_codeword (kpf_pcd_siso_chase), a_decision_codeword
+       (kpf_pcd_siso)
+   * - A value written by rows is read back by columns unchanged, and the
+       reverse, for W and R
+     - kpf_pcd_array_prove (r = 3) and kpf_pcd_array_prove_r5, k-induction
+     - a_read_shadow (kpf_pcd_array), against a plain copy of every
+       position
+   * - No complete block is overwritten before its start, and blocks start
+       in arrival order with their own data, none lost or repeated
+     - kpf_pcd_sched_prove, k-induction
+     - a_no_overwrite, a_take_in_order (kpf_pcd_in)
+   * - A start waits at most 24 cycles after its block's last beat, at the
+       first load edge whose array is free
+     - kpf_pcd_sched_prove, k-induction
+     - a_start_wait_block (kpf_pcd_in), a_start_wait, a_take_rule
+       (kpf_pcd_sched)
+   * - The three arrays never share a window, and one block loads at a time
+     - kpf_pcd_sched_prove, k-induction
+     - a_tag_array, a_tag_cycle, a_one_load (kpf_pcd_sched)
+   * - Blocks leave in arrival order, none lost or repeated
+     - a chain of three: kpf_pcd_sched_prove (last windows in start order,
+       loads 56 edges or more apart), kpf_pcd_siso_tag (the tag leaves 16
+       edges later unchanged, abc pdr) and kpf_pcd_out_prove (blocks leave
+       in the order of their last windows, abc pdr)
+     - a_deliver_started, a_deliver_due, a_in_flight (kpf_pc_decoder), which
+       time every first beat against the oldest started block
+   * - Alpha and beta are those of the block's start, and the uncorrectable
+       flag is on every beat of its block
+     - kpf_pcd_sched_prove (f_tag_tables), kpf_pcd_out_prove
+       (f_watched_uncorr)
+     - a_tag_tables (kpf_pcd_sched), and the lock step's comparison of
+       every output beat
+
+Not proved: the path from arrival to output in one proof (the top's wiring
+of arrays, write enables and SISO lanes, and the timing of write-back, are
+checked in simulation only), any unit at r = 7, the held output case of
+max(L + 200, F + K/2) (at r = 3 a block has two beats and never waits), the
+input spacing itself (assumed), the register path of the tables and the
+count of corrected bits.
+
+Decoder cover points
+~~~~~~~~~~~~~~~~~~~~
+
+Most of what the decoder's cover points ask for cannot be seen at its ports,
+so we sample them from the models that the lock step runs beside the design.
+The lock step calls ``kpf_pcd_env.cover_points`` once the models have taken
+each edge. The schedule points are sampled when a block takes its load edge
+in ``pcd_predict``. The line points are sampled when a block's first output
+beat is compared, from the eight half-iterations of the ``pcd_code``
+decoding that predicted it. The lock step compares every output bit and edge
+with these models, so a bin hit in a model is a case the design was checked
+on. The outcome of a block is read from ``out_uncorr_o`` at ``out_start_o``,
+a protocol error is the model's event together with ``in_start_i`` of the
+beat, and a reset counts when the model of its synchronizer asserts the
+internal reset while the other block flag is clear and a block is in flight.
+
+Naming ``kpf_pcd_env.cover_hook`` ahead of the test module in
+``COCOTB_TEST_MODULES`` samples every test of the module with no change to
+the tests, on the simulator and under Verilator alike. A decoder run whose
+lock step never took an edge fails. Each run writes ``cover_points.yml``
+beside its ``results.xml``. ``cover_report.py --block pcd`` with
+``dv/coverage/pcd_cover_exclusions.txt`` adds them up and fails on a bin
+never hit. A line bin counts blocks: a delivered block adds one hit to every
+bin that any of its lines reached in any half-iteration.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Cover point
+     - Bins
+     - Hit by
+   * - kpf_pcd.schedule.array
+     - array 0, 1 and 2 taking a block
+     - every module that decodes blocks
+   * - kpf_pcd.schedule.window
+     - phase 0 to 7 of a block's last beat after the load edge before it,
+       where 0 is a last beat on a load edge
+     - test_pcd_cover.ScheduleCorners, and every phase also in each of
+       test_pcd_awgn, test_pcd_protocol, test_pcd_rate, test_pcd_resets and
+       test_pcd_tables
+   * - kpf_pcd.schedule.wait
+     - last beat to load edge of 1 edge (the load edge right after the last
+       beat), 2 to 23 edges, and 24 edges (the PR-1 bound)
+     - test_pcd_cover.ScheduleCorners, and for 24 edges test_pcd_burst,
+       test_pcd_rate and test_pcd_registers.RandomAccesses
+   * - kpf_pcd.schedule.output_start
+     - first output beat 200 edges after the load edge, or later because
+       the block is held behind the one before
+     - test_pcd_cover.ScheduleCorners, test_pcd_awgn, test_pcd_burst,
+       test_pcd_rate, test_pcd_resets, test_pcd_tables
+   * - kpf_pcd.lines.valid_candidates
+     - 8 to 16 valid Chase candidates in a line
+     - 8, 9 and 10 in every module that decodes noisy blocks. 11 to 16 are
+       excluded.
+   * - kpf_pcd.lines.competitor_positions
+     - 0, 4, 8 and 12 positions of a line with a competitor, so that the
+       other N less that many take beta
+     - 4, 8 and 12 in every module that decodes noisy blocks. 0 is excluded.
+   * - kpf_pcd.lines.r_prime_clamp
+     - R + E above 31 and below -31
+     - test_pcd_corners.Saturation, test_pcd_registers, test_pcd_tables
+   * - kpf_pcd.lines.w_clamp
+     - F - R' above 15 and below -15 at a position with a competitor
+     - every module that decodes blocks
+   * - kpf_pcd.output.block
+     - correctable and uncorrectable blocks
+     - uncorrectable blocks in test_pcd_awgn, test_pcd_corners,
+       test_pcd_cover, test_pcd_protocol, test_pcd_registers,
+       test_pcd_resets and test_pcd_tables, correctable ones in every
+       module but test_pcd_tables
+   * - kpf_pcd.input.protocol_error
+     - a start while receiving, a beat without a start while idle
+     - test_pcd_protocol.StartInBlock and BeatWhileIdle, test_pcd_resets,
+       and test_pcd_registers for the second
+   * - kpf_pcd.resets.pulse
+     - ``rst_ni`` alone and ``preset_ni`` alone with a block in flight
+     - test_pcd_resets.DataResetInTraffic and RegisterResetInTraffic
+
+The exclusions rest on the code specification, and we checked them with the
+model:
+
+- A line never has more than 10 valid candidates. The 8 patterns with
+  P(t) = 1 are valid, and a pattern with P(t) = 0 only when its flips XOR to
+  S. Two patterns of the same parity differ at two or all four of the
+  distinct positions L0 to L3, and two distinct positions never XOR to 0, so
+  only t and t XOR 15 can both meet S.
+- Every line has a position with a competitor. Patterns t and t XOR 15 with
+  P(t) = 1 are both valid, and their candidates differ at L0 to L3 less at
+  most their two corrected positions. The line therefore has two distinct
+  valid codewords, and D differs from one of them.
+
+Validity and the competitor of a position depend only on S, P and the set
+L0 to L3, because D is one of the valid candidates and a position has a
+competitor exactly when two valid candidates differ there. We ran the
+model's line decoder over every set of four positions, every syndrome and
+both parities at r = 3 and r = 5, and found 8, 9 and 10 valid candidates and
+4, 8 and 12 positions with a competitor, never another count. At r = 7 that
+sweep is too large, so we checked the pattern tables of the model over every
+set of four positions, where at most two patterns of one parity share a
+syndrome, and ran 2,000,000 lines through the line decoder, with the same
+counts. Every position among L0 to L3 and every corrected position had a
+competitor in these sweeps, so the positions that take beta were exactly
+those outside them.
+
+``test_pcd_cover.ScheduleCorners`` was written for the schedule points, so
+that every phase of the load window, both waits at the ends of the range and
+a held block are reached in 11 blocks and about 1,000 cycles. Other modules
+hit these bins as well, but none of them aims at them. The test checks its
+plan against the model's schedule and fails when the plan misses one of
+these corners.
+
+We ran every ``test_pcd_*`` module once on the simulator with seed 1 and
+the hook named ahead of it, and all 31 tests passed. Over these runs all 32
+bins were hit and the 7 excluded bins were not. ``make coverage`` samples
+them under Verilator too (see Decoder results).
+
+Decoder line and branch coverage
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The target and the way points are counted are those of the receiver.
+``make coverage`` measures the decoder from its own runs, which
+``make test-verilator-pcd`` starts: every ``test_pcd_*`` module on a
+Verilator model of ``kpf_pc_decoder`` at the shipped size (r = 7), with
+``kpf_pcd_env.cover_hook`` named ahead of it, and the SISO testbenches
+``pcd_siso_r7`` and ``pcd_siso_r5`` on models of their own. The data are
+reported in ``build/coverage-pcd`` and kept out of the receiver's report.
+``check.py`` reads them with the decoder's file list and
+``dv/coverage/pcd_exclusions.txt``. The shared files
+``kpf_apb_completer.sv``, ``kpf_csr_counter.sv`` and ``kpf_reset_sync.sv``
+count with what the decoder simulates.
+
+The SISO files carry branch points for the top level and for each
+testbench, the one at r = 5 being a specialization of its own, so their
+branch totals are several times those of the top level alone. A branch
+counts as hit only where it was taken, as for the receiver.
+
+The exclusions are:
+
+- ``info_positions`` of ``kpf_pcd_out.sv``, a constant function that only
+  sets ``INFO_POS``, so it runs at elaboration,
+- ``pcd_is_info`` of ``kpf_pcd_pkg.sv``, which only ``info_positions``
+  calls,
+- the bank comparison of ``kpf_apb_completer.sv``, which never fails in the
+  decoder because its register file has one bank and ties ``bank_i`` to 0,
+- the shift loop of ``g_pad`` in ``kpf_pcd_siso_lrp.sv``, which has a body
+  only at r = 3 (PAD is 0 at r = 7 and 1 at r = 5), a size no testbench
+  builds.
+
+The first run left the saturation arms of ``kpf_csr_counter.sv`` unhit, in
+both of its widths. ``test_pcd_cov_counters`` closes them. It places all four
+counters just below the top, in the design and in the register model, while
+no event is on its way. Three uncorrectable blocks and two beats without a
+start then carry every counter past the top. Each counter must read
+``32'hFFFF_FFFF``, then 0, and BLOCKS must count the block sent after that.
+The lock step compares every read with the model.
+
+Decoder results
+~~~~~~~~~~~~~~~
+
+We ran ``make -j3 coverage`` with seed 1 and read the decoder's part of
+``make coverage-check``. Then, on the RTL of release 1.0, with the
+simulation checks of delivery order and array reads added, we ran the
+decoder's runs again alone (``make -j3 LINE_COVERAGE=1 test-verilator-pcd``)
+and read their report with the same ``check.py`` and ``cover_report.py``
+calls. All 48 tests of the decoder's runs passed under Verilator in both,
+and all 32 bins of its cover points were hit. The figures below are from the
+second run, after the exclusions, which take out 23 points.
+``kpf_pcd_pkg.sv`` has no point left.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines hit
+     - %
+     - Branches hit
+     - %
+   * - ``kpf_apb_completer.sv``
+     - 24/24
+     - 100.0
+     - 10/10
+     - 100.0
+   * - ``kpf_csr_counter.sv``
+     - 12/12
+     - 100.0
+     - 28/28
+     - 100.0
+   * - ``kpf_pc_decoder.sv``
+     - 27/27
+     - 100.0
+     - 16/16
+     - 100.0
+   * - ``kpf_pcd_array.sv``
+     - 80/80
+     - 100.0
+     - 45/45
+     - 100.0
+   * - ``kpf_pcd_csr.sv``
+     - 51/51
+     - 100.0
+     - 14/14
+     - 100.0
+   * - ``kpf_pcd_in.sv``
+     - 66/66
+     - 100.0
+     - 26/26
+     - 100.0
+   * - ``kpf_pcd_out.sv``
+     - 136/136
+     - 100.0
+     - 69/69
+     - 100.0
+   * - ``kpf_pcd_sched.sv``
+     - 78/78
+     - 100.0
+     - 28/28
+     - 100.0
+   * - ``kpf_pcd_siso.sv``
+     - 109/109
+     - 100.0
+     - 393/393
+     - 100.0
+   * - ``kpf_pcd_siso_chase.sv``
+     - 111/111
+     - 100.0
+     - 408/408
+     - 100.0
+   * - ``kpf_pcd_siso_decide.sv``
+     - 67/67
+     - 100.0
+     - 249/249
+     - 100.0
+   * - ``kpf_pcd_siso_lrp.sv``
+     - 81/81
+     - 100.0
+     - 312/312
+     - 100.0
+   * - ``kpf_pcd_siso_soft.sv``
+     - 79/79
+     - 100.0
+     - 279/279
+     - 100.0
+   * - ``kpf_reset_sync.sv``
+     - 2/2
+     - 100.0
+     - 0/0
+     - -
+   * - Total
+     - 923/923
+     - 100.0
+     - 1877/1877
+     - 100.0
+
+The decoder's runs take about 37 minutes of one core under Verilator, and
+each of its three models builds in about 2 minutes. ``test_pcd_rate`` and
+``test_pcd_burst`` take about 11 and 10 minutes, so
+``make test-verilator-pcd`` names them first and ``make coverage`` starts
+the decoder's runs ahead of the framers'.
