@@ -153,11 +153,12 @@ loopback alone, and `make test-pcd` the decoder's modules and its SISO
 testbenches. `make perf` measures the decoder's coding performance on the
 model, outside CI, in 5 to 8 minutes.
 
-CI aims at half an hour but takes longer. On a machine of 8 cores, shared
-with two proof runs, `.ci/run` took 43 minutes up to `make coverage-check`
-and `make mutants` about 5 more. The decoder's modules simulate the
-full-size top, and test_pcd_rate and test_pcd_burst, with 200 blocks in
-each test, took about 7 minutes each. `make synth`, `make synth-tx` and
+CI aims at half an hour but takes longer. On a machine of 8 cores with
+little else running, `.ci/run` on a clean clone of the decoder's release
+took 48 minutes, about 17 of them in `make test` and 13 in `make formal`.
+The decoder's modules simulate the full-size top, and test_pcd_rate and
+test_pcd_burst, with 200 blocks in each test, take 7 to 11 minutes each on
+the simulator and under Verilator. `make synth`, `make synth-tx` and
 `make synth-pcd` synthesize and time each block at full size. `make pnr`,
 `make pnr-tx` and `make pnr-pcd` are the release checks of layout,
 equivalence and gate-level runs (doc/layout.rst and doc/gate_level.rst), and
@@ -285,15 +286,18 @@ sw/kpf_pc_decoder_regs.h does. We ran these on the RTL of this release:
 - The decoder's part of `make coverage coverage-check` (all 48 tests under
   Verilator passed, every line and branch hit after the exclusions, all
   cover bins hit).
+- `.ci/run` on a clean clone with an empty HOME: lint with the format check,
+  `make test` (459 passed for the three blocks, none failed, none listed as
+  known), elaboration of the three tops, `make formal` (all 35 proofs
+  passed, 12 of them the decoder's), `make coverage coverage-check` (every
+  block passed) and `make mutants` (90 rows, 87 killed, M19 and M73 proven
+  equivalent, M42 waived).
 
-The 12 decoder proofs of `make formal` ran on the RTL just before the
-VERSION value and the simulation checks of delivery order went in, which the
-proofs do not read. `make perf` last ran before the model took the hook that
-samples its line decoding for the cover points, which changes no result.
-`make mutants` runs in CI. We did not lay out the
-decoder at r = 7 or in one piece, simulate a netlist at full size, a routed
-netlist or a netlist with timing, or run the decoder's tests at another SEED
-in CI.
+Only documentation changed after that `.ci/run`. `make perf` last ran
+before the model took the hook that samples its line decoding for the cover
+points, which changes no result. We did not lay out the decoder at r = 7 or
+in one piece, simulate a netlist at full size, a routed netlist or a netlist
+with timing, or run the decoder's tests at another SEED in CI.
 
 This is release 1.0 of kpf_tx_framer. Every feature of its plan is in the
 RTL and wired, no test is listed as a known failure, and the VERSION register
@@ -396,6 +400,8 @@ Decoder:
 - The SystemVerilog cover points in the RTL are not counted by the
   simulator. The decoder's cover points are sampled from the models that run
   in lock step beside the design instead.
+- CI takes about 48 minutes against the half hour it aims at, mostly in the
+  full-size decoder modules, the framers' coverage runs and the proofs.
 - STATUS.BUSY is compared with the register model in the register and reset
   tests only.
 - The AWGN points of test_pcd_awgn are picked at run time from a sweep of the
