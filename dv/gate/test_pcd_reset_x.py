@@ -3,25 +3,16 @@ from collections import deque
 import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge
-from kpf_model.pcd_code import CODE_SIZES, PcdCode, decode_block, pack_input_beats, unpack_output_beats, with_errors
+from kpf_model.pcd_code import PcdCode, code_size_of_beat, decode_block, pack_input_beats, unpack_output_beats, with_errors
 from kpf_model.pcd_regs import ID_VALUE, IRQ_PROTO, address_of
 from reset_bench import ERRORS_KEPT, ID, ResetBench, known
 
 SEED = 5303
-SOFT_BITS = 4
 BLOCK_EDGES = 64  # complete blocks must end at least this far apart below r = 7
 ERRORS = 3  # wrong bits a block, at low reliability
 SETTLE_CYCLES = 16
 OUTPUT_LIMIT = 320  # last input beat to last output beat, above the latency bound of 256
 QUIET_CYCLES = 300
-
-
-def code_r_of(dut):
-    width = len(dut.in_data_i)
-    for r in CODE_SIZES:
-        if width == 2 * SOFT_BITS << r:
-            return r
-    raise ValueError(f"in_data_i has {width} bits, which fits no code size of {CODE_SIZES}")
 
 
 class Bench(ResetBench):
@@ -30,7 +21,7 @@ class Bench(ResetBench):
 
     def __init__(self, dut):
         super().__init__(dut)
-        self.code = PcdCode(code_r_of(dut))
+        self.code = PcdCode(code_size_of_beat(len(dut.in_data_i)))
         self.rng = np.random.default_rng(SEED)
         self.beats = deque()  # (start, data) or None for an idle cycle
         self.expected = []  # model results of the blocks whose output is awaited, in order

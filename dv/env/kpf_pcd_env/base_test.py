@@ -9,7 +9,7 @@ from cocotb.triggers import ClockCycles, Event, First, Timer
 from kpf_env.base_test import DEFAULT_SEED, mixed_seed, run_seed
 from kpf_env.report import ErrorLog
 from kpf_env.signals import CLOCK_PERIOD_PS
-from kpf_model.pcd_code import CODE_SIZES, PcdCode, pack_input_beats, unpack_output_beats
+from kpf_model.pcd_code import PcdCode, code_size_of_beat, pack_input_beats, unpack_output_beats
 from kpf_model.pcd_regs import COUNTERS, address_of
 
 from .env import PcdEnv
@@ -17,16 +17,6 @@ from .stimulus import Beat, BlockMaker, Idle, Until, block_items
 
 COUNTED = {"BLOCKS": "blocks", "UNCORR_BLOCKS": "uncorr", "CORRECTED_BITS": "corrected", "PROTO_ERRORS": "proto"}
 LATENCY_BOUND = 256              # last input beat to first output beat, in edges
-SOFT_BITS = 4
-
-
-def code_r_of(dut):
-    """r of the design under test, from in_data_i, which carries two rows of 2^r soft values."""
-    width = len(dut.in_data_i)
-    for r in CODE_SIZES:
-        if width == 2 * SOFT_BITS << r:
-            return r
-    raise ValueError(f"in_data_i has {width} bits, which fits no code size of {CODE_SIZES}")
 
 
 class PcdBaseTest(pyuvm.uvm_test):
@@ -45,7 +35,7 @@ class PcdBaseTest(pyuvm.uvm_test):
 
     def build_phase(self):
         self.env = PcdEnv("env", self)
-        self.code_r = code_r_of(cocotb.top)
+        self.code_r = code_size_of_beat(len(cocotb.top.in_data_i))
         self.checks = ErrorLog(keep=40)
         self.own_seed = self.seed
         self.run_seed = run_seed()

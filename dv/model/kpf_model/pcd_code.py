@@ -313,6 +313,14 @@ def decode_block(code, soft, alpha_table=ALPHA_RESET, beta_table=BETA_RESET):
 
 
 # BEATS
+def code_size_of_beat(width):
+    """r of the code whose input beat, two rows of 4-bit soft values, is width bits wide."""
+    for r in CODE_SIZES:
+        if width == 2 * 4 << r:
+            return r
+    raise ValueError(f"an input beat of {width} bits fits no code size of {CODE_SIZES}")
+
+
 def pack_input_beats(code, soft):
     soft = np.asarray(soft, dtype=np.uint8)
     if soft.shape != (code.n, code.n):
