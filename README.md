@@ -293,7 +293,11 @@ sw/kpf_pc_decoder_regs.h does. We ran these on the RTL of this release:
   block passed) and `make mutants` (90 rows, 87 killed, M19 and M73 proven
   equivalent, M42 waived).
 
-Only documentation changed after that `.ci/run`. `make perf` last ran
+After that `.ci/run` the documentation changed, and one model function
+took over the reading of r from the input width for the environment and the
+decoder's reset check, after which `make test-model`, test_pcd_clean,
+test_pcd_registers, `make gate-pcd` and `make gate-pcd-rtl` passed again.
+`make perf` last ran
 before the model took the hook that samples its line decoding for the cover
 points, which changes no result. We did not lay out the decoder at r = 7 or
 in one piece, simulate a netlist at full size, a routed netlist or a netlist
