@@ -58,6 +58,16 @@ class ResetBench:
             await FallingEdge(self.dut.clk_i)
 
     # APB
+    def drive_apb_idle(self):
+        dut = self.dut
+        dut.psel_i.value = 0
+        dut.penable_i.value = 0
+        dut.pwrite_i.value = 0
+        dut.paddr_i.value = 0
+        dut.pwdata_i.value = 0
+        dut.pstrb_i.value = 0
+        dut.pprot_i.value = 0
+
     async def apb(self, address, wdata=None, limit=APB_WAIT_LIMIT):
         """One transfer, driven at falling edges. Returns (rdata, slverr) or None on a time-out."""
         dut = self.dut
@@ -107,6 +117,7 @@ class ResetBench:
     async def power_up(self):
         """Clock low for one period with both resets low, then the clock and the per-cycle task."""
         dut = self.dut
+        self.drive_apb_idle()
         self.drive_idle()
         dut.rst_ni.value = 0
         dut.preset_ni.value = 0

@@ -35,13 +35,6 @@ class Bench(ResetBench):
         dut.in_valid_i.value = 0
         dut.in_start_i.value = 0
         dut.in_data_i.value = 0
-        dut.psel_i.value = 0
-        dut.penable_i.value = 0
-        dut.pwrite_i.value = 0
-        dut.paddr_i.value = 0
-        dut.pwdata_i.value = 0
-        dut.pstrb_i.value = 0
-        dut.pprot_i.value = 0
 
     def send_block(self):
         """Queue one block with a few wrong bits, followed by idle cycles up to the block spacing."""

@@ -34,13 +34,6 @@ class Bench(ResetBench):
         dut.dec_data_i.value = 0
         dut.dec_valid_i.value = 0
         dut.dec_uncorr_i.value = 0
-        dut.psel_i.value = 0
-        dut.penable_i.value = 0
-        dut.pwrite_i.value = 0
-        dut.paddr_i.value = 0
-        dut.pwdata_i.value = 0
-        dut.pstrb_i.value = 0
-        dut.pprot_i.value = 0
 
     # EVERY CYCLE
     async def run_cycles(self):

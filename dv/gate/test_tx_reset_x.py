@@ -33,13 +33,6 @@ class Bench(ResetBench):
         dut.blk_data_i.value = 0
         dut.blk_valid_i.value = 0
         dut.lane_ready_i.value = 0
-        dut.psel_i.value = 0
-        dut.penable_i.value = 0
-        dut.pwrite_i.value = 0
-        dut.paddr_i.value = 0
-        dut.pwdata_i.value = 0
-        dut.pstrb_i.value = 0
-        dut.pprot_i.value = 0
 
     def start_traffic(self):
         self.dut.blk_valid_i.value = (1 << NUM_SLOTS) - 1
