@@ -1,4 +1,5 @@
 import os
+from contextlib import contextmanager
 from pathlib import Path
 
 import cocotb
@@ -125,15 +126,22 @@ class LineFigures:
             sample_w_clamp(label)
 
 
+@contextmanager
+def collecting():
+    """Line figures of the decodings done while the context is open."""
+    collector = LineFigures()
+    pcd_code.line_observers.append(collector)
+    try:
+        yield collector
+    finally:
+        pcd_code.line_observers.remove(collector)
+
+
 def observed(decode, figures):
     """decode with its line figures kept in figures, by the id of its result."""
     def decode_observed(soft, alpha, beta):
-        collector = LineFigures()
-        pcd_code.line_observers.append(collector)
-        try:
+        with collecting() as collector:
             result = decode(soft, alpha, beta)
-        finally:
-            pcd_code.line_observers.remove(collector)
         figures[id(result)] = (result, collector)
         return result
 
@@ -200,12 +208,8 @@ class ModelSampler:
         kept = self.figures.pop(id(block.result), None)
         if kept is not None and kept[0] is block.result:
             return kept[1]
-        collector = LineFigures()
-        pcd_code.line_observers.append(collector)
-        try:
+        with collecting() as collector:
             decode_block(self.scoreboard.predictor.code, block.soft, block.alpha, block.beta)
-        finally:
-            pcd_code.line_observers.remove(collector)
         return collector
 
     def resets(self, scoreboard):
