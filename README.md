@@ -297,6 +297,12 @@ After that `.ci/run` the documentation changed, and one model function
 took over the reading of r from the input width for the environment and the
 decoder's reset check, after which `make test-model`, test_pcd_clean,
 test_pcd_registers, `make gate-pcd` and `make gate-pcd-rtl` passed again.
+The reset checks from unknown state of all three blocks then took the idle
+APB inputs from their shared bench, and the decoder's cover points their
+line figures from one collector. The reset checks passed again on the RTL
+of each block and on the netlists of the transmitter and the decoder, and
+test_pcd_cover and test_pcd_corners under Verilator sampled the same bins.
+The receiver's netlist reset check (41 minutes) was not run again.
 `make perf` last ran
 before the model took the hook that samples its line decoding for the cover
 points, which changes no result. We did not lay out the decoder at r = 7 or
