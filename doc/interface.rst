@@ -149,7 +149,7 @@ returns ``dec_valid_i`` and ``dec_uncorr_i``. The rules are:
   error. It adds one to the group's DEC_ERR counter and the word is treated
   as uncorrectable.
 - ``dec_uncorr_i`` high marks the whole word uncorrectable. Every block that
-  holds one of its payload symbols leaves with ``blk_err_o`` set.
+  holds a bit of one of its payload symbols leaves with ``blk_err_o`` set.
 - Returns in a cycle in which no word was sent, and the returned data of
   marker symbols, are ignored.
 
@@ -227,8 +227,8 @@ PAD. Up to MARKER_ERR_MAX bit errors is a hit, and the bit errors of each hit
 are added to the lane's BITERR counter. UNLOCK_MISSES consecutive misses drop
 lock and restart the hunt. A locked lane also drops lock after 64 consecutive
 cycles with ``lane_valid_i`` low. Each loss of lock adds one to the lane's
-LOSS counter and sets its interrupt bit. The expected COUNT advances at every
-predicted marker, hit or miss.
+LOSS counter and sets its interrupt bit. A disable counts no loss of lock. The
+expected COUNT advances at every predicted marker, hit or miss.
 
 Lane map and deskew
 ~~~~~~~~~~~~~~~~~~~
@@ -291,10 +291,11 @@ to 87).
      - 5 consecutive CRC-good OH blocks whose MFAS differs from the expected
        one, or OOF
 
-The multiframe machine looks only at OH blocks that arrive while the slot is
-already IF. The two blocks that enter IM must be consecutive OH blocks, so an
-errored or CRC-bad block between them starts the pair again, and so does the
-block that ends IM. In IM, errored and CRC-bad blocks neither count as
+The frame machine skips an errored OH block, so the OH blocks on either side
+of it count as consecutive. The multiframe machine looks only at OH blocks
+that arrive while the slot is already IF. The two blocks that enter IM must
+be consecutive OH blocks, so an errored or CRC-bad block between them starts
+the pair again, and so does the block that ends IM. In IM, errored and CRC-bad blocks neither count as
 mismatches nor end a run of them.
 
 In IM, the expected MFAS rises by one at every OH block, whether or not the
@@ -341,13 +342,15 @@ then aligns again by itself.
 Resets
 ------
 
-Each reset input passes its own synchronizer. The synchronizer sets a block
-flag at the first rising edge at which the input is sampled low, and asserts
-its internal reset at the next edge. So the internal reset asserts and
-releases only just after a clock edge. While a block flag is set, the other
-domain ignores everything from the domain in reset. On release, the internal
-reset is removed just after the second edge at which the input is sampled
-high, and the block flag one edge later.
+Each reset input passes its own synchronizer. With ``L0`` the first rising
+edge at which the input is sampled low, the synchronizer sets a block flag at
+edge ``L0 + 1`` and asserts its internal reset at edge ``L0 + 2``, also for a
+pulse that is high again by then. Its first flop samples the asynchronous
+input, and neither the flag nor the internal reset is taken from it. On
+release, the internal reset is removed just after the third edge at which the
+input is sampled high, and the block flag one edge later. So the internal
+reset asserts and releases only just after a clock edge. While a block flag is
+set, the other domain ignores everything from the domain in reset.
 
 .. list-table::
    :header-rows: 1
@@ -358,15 +361,19 @@ high, and the block flag one edge later.
    * - ``rst_ni``
      - Clears the data path. Lane and decoder inputs are ignored and all
        output valids are low. Registers and counters keep their values and
-       take no events, and the status registers read zero. Lanes relock and
-       groups align again after release.
-     - Lane and decoder words sampled at the third edge after ``rst_ni`` is
+       take no events. Blocks presented up to and including edge ``L0 + 1``,
+       at which the data path block flag is set, count in PORT_BLK_CNT and
+       PORT_ERR_BLK_CNT. Blocks presented later, while the flag is set, do
+       not. The status registers read zero. Lanes relock and groups align
+       again after release.
+     - Lane and decoder words sampled at the fourth edge after ``rst_ni`` is
        sampled high, and later
    * - ``preset_ni``
      - Clears the registers, counters and interrupt state. Every group is
        disabled and then drains, as after a disable, so the data path flushes
-       every group. APB transfers wait with ``pready_o`` low.
-     - An APB transfer whose setup phase is sampled at the third edge after
+       every group. An APB transfer whose setup phase is sampled at ``L0`` or
+       earlier completes normally, and later ones wait with ``pready_o`` low.
+     - An APB transfer whose setup phase is sampled at the fourth edge after
        ``preset_ni`` is sampled high, or later, completes normally. One
        started earlier waits and then completes.
 
@@ -377,7 +384,10 @@ APB transfers take exactly one wait state: ``pready_o`` is low in the first
 cycle of the access phase and high in the second. A transfer completes with
 ``pslverr_o`` high, and changes nothing, when its address is not in the map,
 when a write has ``pstrb_i`` other than ``4'hF``, or in the cases given per
-register. Writes to read-only registers are ignored without error.
+register. Writes to read-only registers are ignored without error. Write bits
+outside a register's fields are ignored, and the range rules apply to the
+field (MARKER_ERR_MAX written with ``0x85`` takes 5, DEC_LATENCY written with
+``0x140`` takes 64).
 
 Counters are 32 bits, saturate at ``32'hFFFF_FFFF`` and clear on read. The
 value returned is the one at the edge ending the first access cycle. The
@@ -386,6 +396,18 @@ next value. Interrupt status bits are set by their events and cleared by
 writing one (W1C) at the edge ending the access phase. An event at that edge
 leaves the bit set. ``irq_o`` is high while any status bit and its enable are
 both set, and follows them by one cycle.
+
+Status registers read their value at the edge ending the first access cycle.
+A counter, status register or interrupt bit shows a data path event or status
+change at most three edges after the edge at which it takes place, and the
+edge within that bound is free. That edge is the one given for the event in
+this specification, or else the edge at which the event shows at the ports
+(for a block, the edge at which it leaves on the block port). A lane checks
+each marker at the third edge after it presents the second word after the one
+in which the marker starts, and a lock, a loss of lock through misses and the
+marker's bit errors take place at that check. A change that reaches the
+ports through the data path can show in the registers first, as RUN does in
+GRP_STATUS one edge before the first blocks leave.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -536,8 +558,10 @@ that sets EN on a disabled group is refused when the written configuration is
 not valid. Clearing EN starts a drain of 256 cycles for that group. During the
 drain, writes to that group's GRP_CFG and writes that set EN on a group owning
 one of its slices are refused. DEC_LATENCY writes are refused while any group
-is enabled or draining. A write that leaves EN clear on a disabled group that
-is not draining only stores the fields.
+is enabled or draining. With ``E`` the edge that completes the write clearing
+EN, the drain rules refuse writes that complete at edges ``E + 1`` to
+``E + 256``, and no write from ``E + 257`` on. A write that leaves EN clear on
+a disabled group that is not draining only stores the fields.
 
 Collisions
 ~~~~~~~~~~

@@ -4,7 +4,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 CLOCK_PERIOD_PS = 2222
 RESET_EDGES = 8
-ASSERTED_AFTER_EDGES = 2  # block flag at the first edge, internal reset at the second
+ASSERTED_AFTER_EDGES = 3  # block flag at the second low edge, internal reset at the third
 IDLE_CYCLES = 300  # longer than the 256-cycle drain after preset_ni
 TRAFFIC_CYCLES = 300
 APB_WAIT_LIMIT = 16
@@ -141,14 +141,19 @@ class ResetBench:
         self.in_preset = False
 
     async def preset_with_read(self, id_value):
-        """preset_ni alone, with a read of ID started in the same cycle and waiting through it."""
+        """preset_ni alone, with a read of ID started one cycle later and waiting through it."""
         dut = self.dut
         self.phase = "preset_ni pulse"
         dut.preset_ni.value = 0
+
+        # A read set up at the first low edge would still complete before the internal reset.
+        await self.cycles(1)
         read = cocotb.start_soon(self.apb(ID, limit=RESET_EDGES + 8))
-        await self.cycles(ASSERTED_AFTER_EDGES)
+        await self.cycles(ASSERTED_AFTER_EDGES - 1)
         self.in_preset = True
         await self.cycles(RESET_EDGES - ASSERTED_AFTER_EDGES)
+        if read.done():
+            self.error("read of ID completed before preset_ni was released")
         dut.preset_ni.value = 1
         self.in_preset = False
         self.phase = "after preset_ni"

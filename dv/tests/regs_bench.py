@@ -75,12 +75,12 @@ class ResetPulse:
     @property
     def quiet(self):
         """Samples in which every output valid must be low."""
-        return range(self.first_low + 2, self.first_high + 3)
+        return range(self.first_low + 3, self.first_high + 4)
 
     @property
     def flagged(self):
-        """Edges at which the other domain may ignore this domain's events."""
-        return range(self.first_low + 1, self.first_high + 3)
+        """Edges at which the other domain ignores this domain's events."""
+        return range(self.first_low + 2, self.first_high + 4)
 
 
 # MONITORS
@@ -151,6 +151,7 @@ class OutputRecorder:
     def __init__(self, dut, tag_lanes=()):
         self.dut = dut
         self.blk = {}                    # cycle -> blk_valid_o, nonzero only
+        self.err = {}                    # cycle -> blk_err_o of valid ports, nonzero only
         self.dec = {}                    # cycle -> dec_valid_o, nonzero only
         self.tag_lanes = list(tag_lanes)
         self.tags = {lane: [] for lane in self.tag_lanes}   # cycles with a marker tag present
@@ -168,6 +169,9 @@ class OutputRecorder:
                 self.x_cycles.append(cycle)
             if blk:
                 self.blk[cycle] = blk
+                err = read_packed(dut.blk_err_o)[0] & blk
+                if err:
+                    self.err[cycle] = err
             if dec:
                 self.dec[cycle] = dec
                 if self.tag_lanes:
@@ -176,8 +180,9 @@ class OutputRecorder:
                         if dec >> lane & 1 and mtag >> (4 * lane + 3) & 1:
                             self.tags[lane].append(cycle)
 
-    def blocks(self, port, cycles):
-        return sum(self.blk.get(cycle, 0) >> port & 1 for cycle in cycles)
+    def blocks(self, port, cycles, errored=False):
+        seen = self.err if errored else self.blk
+        return sum(seen.get(cycle, 0) >> port & 1 for cycle in cycles)
 
     def block_cycles(self, port, first=0, last=None):
         return sorted(c for c, valid in self.blk.items()
@@ -252,11 +257,18 @@ class RegisterBench(KpfBaseTest):
         self.check(
             await env.apb.read_checked("DEC_LATENCY") == self.dec_latency, "DEC_LATENCY does not read back")
 
-    async def assert_reset(self, name):
-        """Drive a reset input low at a random phase and return its pulse."""
+    async def assert_reset(self, name, now=False):
+        """Drive a reset input low at a random phase and return its pulse.
+
+        With now set, the caller is at a falling edge and the input is
+        driven before the next rising edge, which then samples it low.
+        """
         signal = getattr(self.env.dut, name)
-        await FallingEdge(self.env.dut.clk_i)
-        await Timer(random_phase(self.rng), "ps")
+        if now:
+            await Timer(self.rng.randint(EDGE_GUARD_PS, CLOCK_PERIOD_PS // 2 - EDGE_GUARD_PS), "ps")
+        else:
+            await FallingEdge(self.env.dut.clk_i)
+            await Timer(random_phase(self.rng), "ps")
         signal.value = 0
         pulse = ResetPulse(name, first_low=rising_edge_after(get_sim_time("ps")))
         self.pulses.append(pulse)
@@ -330,15 +342,15 @@ class RegisterBench(KpfBaseTest):
         return list(run.ports)
 
     # DATA PATH RESET UNDER TRAFFIC
-    async def data_reset(self, runs, low_cycles, frames=None, during=None):
+    async def data_reset(self, runs, low_cycles, frames=None, during=None, now=False):
         """Pulse rst_ni under traffic and hand the runs to fresh scoreboard checks.
 
         The checks are swapped once the internal reset has asserted, so every
         block before it is still compared. during(pulse) runs while the input
-        is low.
+        is low, and now is passed on to assert_reset().
         """
-        pulse = await self.assert_reset("rst_ni")
-        await self.until_cycle(pulse.first_low + 2)
+        pulse = await self.assert_reset("rst_ni", now=now)
+        await self.until_cycle(pulse.first_low + 3)
         for run in runs:
             self.detach(run)
             run.check.target_blocks = min(run.check.compared)
@@ -350,12 +362,12 @@ class RegisterBench(KpfBaseTest):
         await self.release_reset(pulse, pulse.first_low + low_cycles)
         return pulse
 
-    def flagged_blocks(self, port):
+    def flagged_blocks(self, port, errored=False):
         """Blocks a port presented while a data path reset flag was set."""
         total = 0
         for pulse in self.pulses:
             if pulse.name == "rst_ni" and pulse.first_high is not None:
-                total += self.outputs.blocks(port, pulse.flagged)
+                total += self.outputs.blocks(port, pulse.flagged, errored)
         return total
 
 

@@ -86,8 +86,8 @@ class RegResetValues(RegisterTest):
             if transfer.rdata == 0 or self.cycle() > released + DRAIN_CYCLES + 64:
                 break
         # The drain is counted from the internal release, which follows the
-        # input by up to two edges, and reads sample one edge into the access.
-        clear_first = released + DRAIN_CYCLES
+        # input by up to three edges, and reads sample one edge into the access.
+        clear_first = released + DRAIN_CYCLES + 1
         clear_last = clear_first + 4
         for edge, value in reads:
             if edge < clear_first:

@@ -2,10 +2,12 @@ import math
 
 import cocotb
 import pyuvm
+from cocotb.triggers import FallingEdge
 
 from kpf_env.env import DRAIN_CYCLES
 from kpf_env.regs import address_of
 from kpf_env.scenario import GroupSetup, period_cycles
+from kpf_env.signals import read_packed
 from regs_bench import RegisterBench, all_registers, finish_groups, reset_value, rw_registers
 
 LOF = 16
@@ -142,13 +144,88 @@ class DataResetMidTraffic(ResetTest):
         env.watchdog.disarm()
 
 
+@pyuvm.test()
+class DataResetCountEdge(ResetTest):
+    """rst_ni first sampled low just before an errored block leaves, so that a block is presented at L0 + 1.
+
+    The data path flag is set at L0 + 1, so blocks presented up to and
+    including that edge count in PORT_BLK_CNT and PORT_ERR_BLK_CNT, and those
+    presented from L0 + 2 until the flag clears do not. A span of
+    uncorrectable words on every lane of the group puts errored blocks around
+    the reset, so both counters are checked at the same edge.
+    """
+
+    seed = 7204
+    attempts = 3
+    uncorrectable_cycles = 64
+    error_wait_cycles = 2000
+
+    async def errored_block(self, run):
+        """Plan uncorrectable words on the group's lanes and wait for a falling edge that shows an errored block."""
+        env = self.env
+        model = self.scenario.decoder.model
+        for lane in run.logical_lanes:
+            model.add_uncorrectable_cycles(lane, model.cycle + 8, self.uncorrectable_cycles)
+        ports = sum(1 << port for port in run.ports)
+        start = self.cycle()
+        while self.cycle() - start < self.error_wait_cycles:
+            await FallingEdge(env.dut.clk_i)
+            valid, _ = read_packed(env.dut.blk_valid_o)
+            errored, _ = read_packed(env.dut.blk_err_o)
+            if valid & errored & ports:
+                return True
+        return False
+
+    async def body(self):
+        env = self.env
+        runs = self.make_runs(groups=1)
+        run = runs[0]
+        ports = self.member_slots(runs)
+        bound = await self.bring_up(runs)
+        self.check(await self.wait_groups(runs, bound), "group 0 did not start")
+        totals = {port: await env.apb.read_checked("PORT_BLK_CNT", port) for port in ports}
+        errored = {port: await env.apb.read_checked("PORT_ERR_BLK_CNT", port) for port in ports}
+
+        edge_blocks = 0
+        for attempt in range(self.attempts):
+            if not self.check(await self.errored_block(run), "no errored block left the port"):
+                return
+            pulse = await self.data_reset(runs, self.rng.randint(16, 40), self.frames_compared, now=True)
+            edge = pulse.first_low + 1
+            edge_blocks = sum(self.outputs.blocks(port, [edge], errored=True) for port in ports)
+            self.logger.info(f"attempt {attempt}: rst_ni first sampled low at edge {pulse.first_low}, "
+                             f"{edge_blocks} errored blocks at L0 + 1, "
+                             f"{sum(self.outputs.blocks(port, [edge + 1]) for port in ports)} blocks at L0 + 2")
+            finished = await self.wait_groups(runs, bound)
+            self.check(finished, f"group 0 did not align again after reset {attempt}")
+            if not finished:
+                return
+            self.check_quiet(pulse)
+            if edge_blocks:
+                break
+        self.check(edge_blocks > 0, f"no errored block at L0 + 1 in {self.attempts} resets")
+
+        await finish_groups(self, runs)
+        for port in ports:
+            totals[port] += await env.apb.read_checked("PORT_BLK_CNT", port)
+            errored[port] += await env.apb.read_checked("PORT_ERR_BLK_CNT", port)
+        for port in ports:
+            for name, counts, seen, flagged in (
+                    ("PORT_BLK_CNT", totals, env.blocks.blocks[port], self.flagged_blocks(port)),
+                    ("PORT_ERR_BLK_CNT", errored, env.blocks.err_blocks[port], self.flagged_blocks(port, True))):
+                self.check(counts[port] == seen - flagged,
+                           f"{name}[{port}] reads add up to {counts[port]}, {seen} blocks left the port, "
+                           f"{flagged} of them while the data path flag was set")
+        env.watchdog.disarm()
+
+
 # REGISTER RESET
 @pyuvm.test()
 class RegisterResetMidTraffic(ResetTest):
     """preset_ni alone, twice, at random phases under traffic.
 
     The first time an APB read starts while the input is low. The second
-    time a read is set up at the third edge after the input is sampled high.
+    time a read is set up at the fourth edge after the input is sampled high.
     """
 
     seed = 7202
@@ -161,17 +238,17 @@ class RegisterResetMidTraffic(ResetTest):
         low_cycles = self.rng.randint(8, 24)
         if late_read:
             await self.release_reset(pulse, pulse.first_low + low_cycles)
-            self.phases.close_waits(pulse.first_high + 2)
-            await self.until_cycle(pulse.first_high + 2)
+            self.phases.close_waits(pulse.first_high + 3)
+            await self.until_cycle(pulse.first_high + 3)
             read = await env.apb.transfer(address_of("MARKER_ERR_MAX"))
-            self.check(read.setup_cycle == pulse.first_high + 3 and read.wait_states == 1,
+            self.check(read.setup_cycle == pulse.first_high + 4 and read.wait_states == 1,
                        f"read set up in cycle {read.setup_cycle} took {read.wait_states} wait states, "
                        f"preset_ni first sampled high at edge {pulse.first_high}")
         else:
             await self.until_cycle(pulse.first_low + 3)
             pending = cocotb.start_soon(env.apb.transfer(address_of("MARKER_ERR_MAX")))
             await self.release_reset(pulse, pulse.first_low + low_cycles)
-            self.phases.close_waits(pulse.first_high + 2)
+            self.phases.close_waits(pulse.first_high + 3)
             read = await pending
             self.check(read.setup_cycle < pulse.first_high and read.end_cycle > pulse.first_high,
                        f"read set up in cycle {read.setup_cycle} and ended in {read.end_cycle}, preset_ni low "
@@ -200,7 +277,7 @@ class RegisterResetMidTraffic(ResetTest):
             run.check.finished.set()
 
         # Blocks that left after the counters came out of reset are counted.
-        counting = pulse.first_high + 2
+        counting = pulse.first_high + 3
         after = {port: len(self.outputs.block_cycles(port, first=counting)) for port in self.member_slots(runs)}
         self.logger.info(f"blocks left after the counters came out of reset: {after}")
         values = await self.read_many(all_registers())
