@@ -61,14 +61,14 @@ The check runs these steps in one simulation:
 #. ``rst_ni`` alone is pulsed low for 8 rising edges in mid-traffic, and the
    traffic runs on for 300 cycles.
 #. ``preset_ni`` alone is pulsed low for 8 rising edges, with an APB read of
-   ID started in the same cycle. The read must complete with the ID after the
+   ID started one cycle later. The read must complete with the ID after the
    release. The group, now disabled, must drain, GRP_CFG must read zero, and
    no block may leave in the next 300 cycles.
 
-The outputs are sampled at every falling edge from the one after the second
+The outputs are sampled at every falling edge from the one after the third
 rising edge of step 1, where both internal resets are asserted, to the end of
 the test. One bit that is X or Z fails the test. While ``rst_ni`` is in force
-(from its second low edge to its release) ``blk_valid_o`` and
+(from its third low edge to its release) ``blk_valid_o`` and
 ``dec_valid_o`` must also be zero, and while ``preset_ni`` is in force
 ``pready_o`` must be zero.
 
@@ -214,14 +214,14 @@ The check runs these steps in one simulation:
 #. ``rst_ni`` alone is pulsed low for 8 rising edges. The group must run
    again within 2,000 cycles and accept blocks in the next 300.
 #. ``preset_ni`` alone is pulsed low for 8 rising edges, with an APB read of
-   ID started in the same cycle. The read must complete with the ID after
+   ID started one cycle later. The read must complete with the ID after
    the release. The group, now disabled, must drain, GRP_CFG must read zero,
    no block may be accepted in the next 300 cycles, and every lane must then
    send zeros.
 
-The outputs are sampled at every falling edge from the one after the second
+The outputs are sampled at every falling edge from the one after the third
 rising edge of step 1 to the end of the test, and one bit that is X or Z
-fails the test. While ``rst_ni`` is in force (from its second low edge to
+fails the test. While ``rst_ni`` is in force (from its third low edge to
 its release) ``blk_ready_o`` and ``lane_data_o`` must also be zero, and
 while ``preset_ni`` is in force ``blk_ready_o``, ``pready_o`` and ``irq_o``
 must be zero.
@@ -389,7 +389,7 @@ The check runs these steps in one simulation:
    leave as decoded, and BLOCKS must read 2, so none of the blocks sent
    before the pulse came out.
 #. One block is sent, and once it is complete ``preset_ni`` alone is pulsed
-   low for 8 rising edges, with an APB read of ID started in the same cycle.
+   low for 8 rising edges, with an APB read of ID started one cycle later.
    The read must complete with the ID after the release. ``irq_o`` must then
    be low and CTRL, IRQ_STATUS, IRQ_ENABLE and BLOCKS must read zero. The
    block must still leave as decoded, and BLOCKS must then read 1.
@@ -397,7 +397,7 @@ The check runs these steps in one simulation:
    next 300 cycles. The decoder is enabled again, and a new block must
    leave as decoded, with BLOCKS reading 1.
 
-The outputs are sampled at every falling edge from the one after the second
+The outputs are sampled at every falling edge from the one after the third
 rising edge of step 1 to the end of the test, and one bit that is X or Z
 fails the test. While ``rst_ni`` is in force ``out_valid_o`` and the three
 flags must be zero, and while ``preset_ni`` is in force ``pready_o`` and
@@ -507,13 +507,13 @@ The check runs these steps in one simulation:
    reach RUN again within 5,120 cycles, and both channels must send words in
    the next 300 cycles.
 #. ``preset_ni`` alone is pulsed low for 8 rising edges in mid-traffic, with
-   an APB read of ID started in the same cycle. The read must complete with
+   an APB read of ID started one cycle later. The read must complete with
    the ID after the release. ``irq_o`` must then be low, IRQ_STATUS,
    IRQ_ENABLE, GRP_COMMIT of group 1, its standby entry and the active map
    must read zero, both GRP_CFG must read ``0x0004_0100`` and GRP_STATUS of
    group 0 must read DISABLED. No word may leave in the next 300 cycles.
 
-The outputs are sampled at every falling edge from the one after the second
+The outputs are sampled at every falling edge from the one after the third
 rising edge of step 1 to the end of the test, and one bit that is X or Z
 fails the test. While ``rst_ni`` is in force ``word_valid_o`` and
 ``evt_valid_o`` must be zero, and while ``preset_ni`` is in force

@@ -188,6 +188,11 @@ Registers and resets
      - test_resets.RegisterResetMidTraffic
    * - Each reset alone with no group enabled, access right after release
      - test_cov_resets.IdleResets
+   * - Blocks counted at the edge that sets the data path flag
+     - test_resets.DataResetCountEdge
+   * - APB reads set up one edge before and at the edge that sets the
+       register flag
+     - test_cov_resets.RegisterResetTakesHold
    * - Random initial state
      - test_resets.RandomInitialState
 
