@@ -207,7 +207,8 @@ RANDOM_START_UNITS := kpf_csr kpf_cfg_sync kpf_am_lock kpf_lane_deskew kpf_lane_
 $(BUILD)/test/random_start/%/results.xml: export COCOTB_TEST_FILTER = RandomInitialState
 $(BUILD)/test/random_start/%/results.xml: SIM_ARGS += $(call random_start_args,$(RANDOM_START_UNITS))
 $(BUILD)/test/random_start/%/results.xml: FORCE
-	@$(call run_cocotb,$(RTL_LIST),$(TOP),$*,$(@D),dv/tests $(DV_PATH),random_start/,$(INCLUDE_DIRS))
+	@$(call write_sim_list,$(RTL_LIST),$(@D))
+	@$(call run_cocotb,$(call sim_list,$(RTL_LIST),$(@D)),$(TOP),$*,$(@D),dv/tests $(DV_PATH),random_start/,$(INCLUDE_DIRS))
 
 TX_RANDOM_START_UNITS := kpf_tx_csr kpf_tx_cfg_sync kpf_tx_timer kpf_tx_blk_source kpf_tx_fifo \
 	kpf_tx_oh_build kpf_tx_gearbox kpf_tx_lane_mux kpf_tx_marker
@@ -215,21 +216,24 @@ TX_RANDOM_START_UNITS := kpf_tx_csr kpf_tx_cfg_sync kpf_tx_timer kpf_tx_blk_sour
 $(BUILD)/test/tx_random_start/%/results.xml: export COCOTB_TEST_FILTER = RandomInitialState
 $(BUILD)/test/tx_random_start/%/results.xml: SIM_ARGS += $(call random_start_args,$(TX_RANDOM_START_UNITS))
 $(BUILD)/test/tx_random_start/%/results.xml: FORCE
-	@$(call run_cocotb,$(TX_LIST),$(TX_TOP),$*,$(@D),dv/tests $(DV_PATH),tx_random_start/,$(INCLUDE_DIRS))
+	@$(call write_sim_list,$(TX_LIST),$(@D))
+	@$(call run_cocotb,$(call sim_list,$(TX_LIST),$(@D)),$(TX_TOP),$*,$(@D),dv/tests $(DV_PATH),tx_random_start/,$(INCLUDE_DIRS))
 
 PCD_RANDOM_START_UNITS := kpf_pcd_csr kpf_pcd_in kpf_pcd_sched kpf_pcd_array kpf_pcd_siso kpf_pcd_out
 
 $(BUILD)/test/pcd_random_start/%/results.xml: export COCOTB_TEST_FILTER = RandomInitialState
 $(BUILD)/test/pcd_random_start/%/results.xml: SIM_ARGS += $(call random_start_args,$(PCD_RANDOM_START_UNITS))
 $(BUILD)/test/pcd_random_start/%/results.xml: FORCE
-	@$(call run_cocotb,$(PCD_LIST),$(PCD_TOP),$*,$(@D),dv/tests $(DV_PATH),pcd_random_start/,$(INCLUDE_DIRS))
+	@$(call write_sim_list,$(PCD_LIST),$(@D))
+	@$(call run_cocotb,$(call sim_list,$(PCD_LIST),$(@D)),$(PCD_TOP),$*,$(@D),dv/tests $(DV_PATH),pcd_random_start/,$(INCLUDE_DIRS))
 
 ODM_RANDOM_START_UNITS := kpf_odm_csr kpf_odm_frame kpf_odm_map kpf_odm_jc kpf_odm_gmp kpf_odm_out
 
 $(BUILD)/test/odm_random_start/%/results.xml: export COCOTB_TEST_FILTER = RandomInitialState
 $(BUILD)/test/odm_random_start/%/results.xml: SIM_ARGS += $(call random_start_args,$(ODM_RANDOM_START_UNITS))
 $(BUILD)/test/odm_random_start/%/results.xml: FORCE
-	@$(call run_cocotb,$(ODM_LIST),$(ODM_TOP),$*,$(@D),dv/tests $(DV_PATH),odm_random_start/,$(INCLUDE_DIRS))
+	@$(call write_sim_list,$(ODM_LIST),$(@D))
+	@$(call run_cocotb,$(call sim_list,$(ODM_LIST),$(@D)),$(ODM_TOP),$*,$(@D),dv/tests $(DV_PATH),odm_random_start/,$(INCLUDE_DIRS))
 
 # Verilator runs the same modules for coverage, less the decoder's and the demapper's
 test-verilator: $(foreach run,$(filter-out $(call unit_runs,$(BLOCK_UNITS)),$(module_runs)),$(VERILATOR_BUILD)/$(run)/results.xml)
