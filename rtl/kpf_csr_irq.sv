@@ -38,7 +38,21 @@ module kpf_csr_irq #(
   assign irq_o    = irq_q;
 
   // CHECKS
-  `KPF_ASSERT(a_event_sets, |event_i |=> &(status_q | ~$past(event_i)))
+`ifndef SYNTHESIS
+  // The edge that removes the reset still holds the status in reset and
+  // drops its events, so the event check starts one edge later.
+  logic checked_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      checked_q <= 1'b0;
+    end else begin
+      checked_q <= 1'b1;
+    end
+  end
+`endif
+
+  `KPF_ASSERT(a_event_sets, (checked_q && |event_i) |=> &(status_q | ~$past(event_i)))
   `KPF_ASSERT(a_clear_clears, |clear_i |=> ~|(status_q & $past(clear_i & ~event_i)))
   `KPF_ASSERT(a_rise_needs_event, 1'b1 |=> ~|(status_q & ~$past(status_q | event_i)))
   `KPF_ASSERT(a_enable_holds, 1'b1 |=> ~|((enable_q ^ $past(enable_q)) & ~$past(enable_write_i)))
