@@ -210,12 +210,14 @@ edge of the event.
 Resets
 ------
 
-Each reset input passes its own synchronizer. The synchronizer sets a block
-flag at the first rising edge at which the input is sampled low, and asserts
-its internal reset at the next edge. On release, the internal reset is
-removed just after the second edge at which the input is sampled high, and
-the block flag one edge later. While a block flag is set, the other domain
-ignores everything from the domain in reset.
+Each reset input passes its own synchronizer. With ``L0`` the first rising
+edge at which the input is sampled low, the synchronizer sets a block flag at
+edge ``L0 + 1`` and asserts its internal reset at edge ``L0 + 2``, also for a
+pulse that is high again by then. Its first flop samples the asynchronous
+input, and neither the flag nor the internal reset is taken from it. On
+release, the internal reset is removed just after the third edge at which the
+input is sampled high, and the block flag one edge later. While a block flag
+is set, the other domain ignores everything from the domain in reset.
 
 .. list-table::
    :header-rows: 1
@@ -229,20 +231,21 @@ ignores everything from the domain in reset.
        counted. Registers and counters keep their values, and STATUS reads
        zero. After release the input hunts and the load edges start again
        from edge 0.
-     - A beat at the third edge at which ``rst_ni`` is sampled high
+     - A beat at the fourth edge at which ``rst_ni`` is sampled high
        (edge 0), the first edge after the internal reset is removed, or
        later.
    * - ``preset_ni``
      - Clears the registers, counters and interrupt state. CTRL.EN is 0, so
        the data path acts as after a disable: a partial block is dropped, and
-       complete blocks are decoded and delivered, with their events lost while
-       the block flag is set. From the edge that sets the block flag, the
-       data path sees CTRL.EN as 0 and the reset values of the tables. APB
-       transfers wait with ``pready_o`` low while the internal register
-       reset is asserted.
-     - An APB transfer whose setup phase is sampled at the third edge after
-       ``preset_ni`` is sampled high, or later, completes normally. One
-       started earlier waits and then completes.
+       complete blocks are decoded and delivered, with their events lost
+       when they would reach the counters while the internal register reset
+       is asserted. From the edge that sets the block flag, the data path
+       sees CTRL.EN as 0 and the reset values of the tables. APB transfers
+       wait with ``pready_o`` low while the internal register reset is
+       asserted.
+     - An APB transfer whose setup phase is sampled at the fourth edge at
+       which ``preset_ni`` is sampled high, or later, completes normally.
+       One started earlier waits and then completes.
 
 Registers
 ---------
@@ -252,7 +255,8 @@ cycle of the access phase and high in the second. A transfer completes with
 ``pslverr_o`` high, and changes nothing, when its address is not in the map
 or when a write has ``pstrb_i`` other than ``4'hF``. Address bits 1 and 0 are
 ignored. Writes to read-only and clear-on-read registers are ignored without
-error. ``prdata_o`` is zero on writes and on transfers answered with
+error. Unused bits read as zero, and writes to them are ignored. ``prdata_o``
+is zero on writes and on transfers answered with
 ``pslverr_o``. A write takes effect at the edge that ends its access phase.
 
 Counters are 32 bits, saturate at ``32'hFFFF_FFFF`` and clear on read. The

@@ -790,8 +790,11 @@ output line with the model's line decoder.
      - test_pcd_tables.TablesAroundLoads, TablesRandomTiming
    * - Each reset alone in mid-traffic, the first beat and the first APB
        transfer after each reset, and a start from random register state
-     - test_pcd_resets (all three tests, RandomInitialState also from random
+     - test_pcd_resets (all five tests, RandomInitialState also from random
        two-state values of every unit)
+   * - The edges of a one-edge pulse of each reset at the ports: beats,
+       the first block taken, counted events and APB reads around them
+     - test_pcd_resets.DataResetEdges, RegisterResetEdges
    * - Register access types, reset values, PSLVERR, the wait state, clear
        on read and W1C with an event at the same edge, irq with enables
      - test_pcd_registers.RegisterAccess, CounterEvents, RandomAccesses

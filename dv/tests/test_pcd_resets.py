@@ -2,12 +2,15 @@ import cocotb
 import pyuvm
 
 from kpf_env.signals import CLOCK_PERIOD_PS
-from kpf_model.pcd_regs import COUNTERS, IRQ_PROTO, REGISTERS
+from kpf_model.pcd_regs import COUNTERS, IRQ_PROTO, IRQ_UNCORR, REGISTERS
 from kpf_pcd_env import RandomValid
 from test_pcd_registers import INPUT_BEATS, LOAD_SPACING, OUTPUT_BEATS, SPEC_RESET, DirectedTest
 
 HALF_PERIOD_PS = CLOCK_PERIOD_PS // 2
 EDGE_GUARD_PS = 40
+ASSERT_EDGES = 2                 # first low sample to the edge that asserts the internal reset
+RELEASE_EDGES = 3                # first high sample to the first edge out of the internal reset
+ALPHA_WRITTEN = 0x1111_2222
 
 
 class ResetTest(DirectedTest):
@@ -127,8 +130,8 @@ class DataResetInTraffic(ResetTest):
             plan = self.planned(start, count)
             self.send_at(start, blocks=[self.light() if number % 3 else self.maker.awgn(2.5)
                                         for number in range(count)])
-            low = self.in_flight_edge(plan, plan[4][0])
-            shot = self.snapshot_at(low + 1)
+            low = self.in_flight_edge(plan, plan[4][0]) + 1 - ASSERT_EDGES
+            shot = self.snapshot_at(low + ASSERT_EDGES)
             dropped_before = sum(block.dropped_edge is not None for block in self.predictor.blocks)
             if pulse == "long":
                 await self.change_reset("rst_ni", 0, low)
@@ -145,14 +148,14 @@ class DataResetInTraffic(ResetTest):
                 await self.until_cycle(low - 2)
                 self.plan_reset("rst_ni", 0, low)
                 high = await self.change_reset("rst_ni", 1, low + 1)
-            await self.cycles(2)
+            await self.cycles(ASSERT_EDGES + 1)
             self.check_in_flight(shot, f"{pulse} pulse of rst_ni from edge {low}")
             dropped = sum(block.dropped_edge is not None for block in self.predictor.blocks) - dropped_before
             self.check(dropped >= 5, f"{pulse} pulse: the model dropped {dropped} blocks")
 
             # the first beat at edge 0
             await self.wait_sent()
-            edge_zero = high + 2
+            edge_zero = high + RELEASE_EDGES
             self.send_at(edge_zero, blocks=[self.light(), self.light()])
             await self.drain()
             self.check(self.predictor.origin == edge_zero, f"edge 0 is {self.predictor.origin} in the model, "
@@ -165,6 +168,49 @@ class DataResetInTraffic(ResetTest):
         self.log_irq()
 
 
+@pyuvm.test()
+class DataResetEdges(ResetTest):
+    """A one-edge pulse of rst_ni while a block leaves, checked at the ports edge by edge.
+
+    With L0 the low sample, output beats are still presented at L0 + 1 and
+    L0 + 2 and the output is idle from L0 + 3. A start beat at L0 + 3, the
+    third high sample, is ignored, and a block whose first beat is at
+    L0 + 4 (edge 0) is taken without a protocol error and delivered.
+    """
+
+    seed = 9704
+    bound = 2000
+
+    async def body(self):
+        start = self.next_block_edge(16)
+        first_output = self.planned(start, 1)[0][2]
+        self.send_at(start, blocks=[self.light()])
+        low = first_output + self.rng.randint(4, OUTPUT_BEATS - 8)
+        edge_zero = low + 1 + RELEASE_EDGES
+        await self.until_cycle(low - 3)
+        self.plan_reset("rst_ni", 0, low)
+        self.plan_reset("rst_ni", 1, low + 1)
+        self.send_at(edge_zero - 1, beats=[(1, self.rng.getrandbits(8 * self.code.n))])
+        self.send_at(edge_zero, blocks=[self.light()])
+        await self.drain()
+
+        beats = set(self.monitor.beat_edges)
+        last_edge = low + ASSERT_EDGES
+        self.check({low + 1, last_edge} <= beats, f"rst_ni low at edge {low}: output beats seen at "
+                                                  f"{sorted(beats & {low + 1, last_edge})} of edges {low + 1} "
+                                                  f"and {last_edge}")
+        cut = sorted(beats & set(range(last_edge + 1, first_output + OUTPUT_BEATS)))
+        self.check(not cut, f"rst_ni low at edge {low}: output beats at edges {cut[:4]} after the reset asserted")
+        await self.expect_read("PROTO_ERRORS", 0, "a start beat at the third high sample and a block at edge 0")
+        self.check(len(self.monitor.blocks) == 1, f"{len(self.monitor.blocks)} whole blocks seen at the output, "
+                                                  f"only the block from edge 0 expected")
+        taken = self.predictor.blocks[-1]
+        self.check(self.predictor.origin == edge_zero and taken.last_edge == edge_zero + INPUT_BEATS - 1,
+                   f"edge 0 is {self.predictor.origin} in the model and the last block ended at "
+                   f"{taken.last_edge}, the test expected edge 0 at {edge_zero}")
+        await self.finish(check_sent=False)
+
+
 # REGISTER RESET
 @pyuvm.test()
 class RegisterResetInTraffic(ResetTest):
@@ -173,10 +219,10 @@ class RegisterResetInTraffic(ResetTest):
     The registers return to their reset values and CTRL.EN to 0, so a
     partial block is dropped while the complete ones are decoded with the
     tables they latched and delivered, and their events are lost while the
-    block flag stands. The read waits and completes. Around the short pulse
-    a read ends at the edge the internal reset asserts and returns the old
-    value, and a transfer set up at the third edge that samples preset_ni
-    high completes with one wait state.
+    internal reset stands. The read waits and completes. Around the short
+    pulse a read ends at the edge the internal reset asserts and returns the
+    old value, and a transfer set up at the fourth edge that samples
+    preset_ni high completes with one wait state.
     """
 
     seed = 9702
@@ -195,26 +241,28 @@ class RegisterResetInTraffic(ResetTest):
         await self.write("IRQ_STATUS", IRQ_PROTO)
         self.send_beats(self.stray_beats(1))
 
-        # a read set up at the first low sample, so that its access phase meets the internal reset
+        # a read set up at the edge that sets the flag, so that its access phase meets the internal reset
         low = self.in_flight_edge(plan, plan[4][0])
         shot = self.snapshot_at(low + 1)
         await self.until_cycle(low - 2)
         self.plan_reset("preset_ni", 0, low)
-        await self.until_cycle(low - 1)
+        await self.until_cycle(low)
         self.env.apb.monitor.expected_wait_states = None
         held = cocotb.start_soon(self.access("ID"))
-        await self.until_cycle(low + 2)
+        await self.until_cycle(low + ASSERT_EDGES + 1)
         self.counters_read = {name: [] for name in COUNTERS}
-        # long enough for a block to start leaving while the flag stands
+        # long enough for a block to start leaving while the internal reset stands
         await self.cycles(self.rng.randint(OUTPUT_BEATS + 4, 2 * OUTPUT_BEATS))
         high = await self.change_reset("preset_ni", 1)
         transfer = await held
         lost = [block.index for block in self.predictor.blocks
-                if block.first_edge is not None and low + 1 <= block.first_edge + 1 <= high + 2]
-        self.logger.info(f"blocks {lost} delivered while the block flag stood, so their events are lost")
-        self.check(lost, "no block was delivered while the block flag stood")
+                if block.first_edge is not None
+                and low + ASSERT_EDGES + 1 <= block.first_edge + 1 <= high + RELEASE_EDGES - 1]
+        self.logger.info(f"blocks {lost} delivered while the internal reset stood, so their events are lost")
+        self.check(lost, "no block was delivered while the internal reset stood")
         self.check_in_flight(shot, f"preset_ni low from edge {low}")
-        self.check(transfer.setup_cycle == low and high + 3 <= transfer.end_cycle <= high + 4,
+        self.check(transfer.setup_cycle == low + 1
+                   and high + RELEASE_EDGES + 1 <= transfer.end_cycle <= high + RELEASE_EDGES + 2,
                    f"the read set up at edge {transfer.setup_cycle} ended at edge {transfer.end_cycle}, "
                    f"preset_ni first sampled high at edge {high}")
         self.env.apb.monitor.expected_wait_states = 1
@@ -230,7 +278,7 @@ class RegisterResetInTraffic(ResetTest):
         self.send([self.light()])
         await self.drain()
 
-        # a short pulse, and a transfer set up at the third edge that samples preset_ni high
+        # a short pulse, and a transfer set up at the fourth edge that samples preset_ni high
         await self.write("ALPHA", 0x1111_2222)
         start = self.next_block_edge(16)
         self.send_at(start, blocks=[self.light(), self.light()])
@@ -238,13 +286,14 @@ class RegisterResetInTraffic(ResetTest):
         await self.until_cycle(low - 3)
         self.plan_reset("preset_ni", 0, low)
         high = self.plan_reset("preset_ni", 1, low + self.rng.randint(1, 3))
-        transfer = await self.access_at(low + 1, "ALPHA")
+        transfer = await self.access_at(low + ASSERT_EDGES, "ALPHA")
         self.check(transfer.rdata == 0x1111_2222, f"ALPHA read as the register reset asserts gives "
                                                   f"0x{transfer.rdata:08x}")
         self.counters_read = {name: [] for name in COUNTERS}
-        await self.until_cycle(high + 1)
+        await self.until_cycle(high + RELEASE_EDGES - 1)
         transfer = await self.access("ALPHA")
-        self.check(transfer.setup_cycle == high + 2 and transfer.wait_states == 1 and not transfer.slverr,
+        self.check(transfer.setup_cycle == high + RELEASE_EDGES and transfer.wait_states == 1
+                   and not transfer.slverr,
                    f"the first read after preset_ni was set up at edge {transfer.setup_cycle} with "
                    f"{transfer.wait_states} wait states, preset_ni first sampled high at edge {high}")
         self.check(transfer.rdata == SPEC_RESET["ALPHA"], f"ALPHA reads 0x{transfer.rdata:08x} after preset_ni")
@@ -253,6 +302,74 @@ class RegisterResetInTraffic(ResetTest):
         self.send([self.light(), self.maker.awgn(2.5)])
         await self.finish(check_sent=False)
         self.log_irq()
+
+
+@pyuvm.test()
+class RegisterResetEdges(ResetTest):
+    """Two pulses of preset_ni placed on the first output beats of two uncorrectable blocks.
+
+    In the first pulse a block's last beat is taken at L0 + 1, where the
+    flag is set, and a read ends at L0 + 2, where the internal reset
+    asserts. A block whose first output beat is at the second high sample
+    reaches the counters while the internal reset is asserted, so it is not
+    counted, and a read set up at the fourth high sample takes one wait
+    state. In the second pulse the first output beat is at the third high
+    sample and reaches the counters at the fourth, inside the flag, so it is
+    counted, and a read set up at the third high sample completes in the
+    first or the second cycle after the fourth.
+    """
+
+    seed = 9705
+    bound = 3000
+
+    async def body(self):
+        await self.write("ALPHA", ALPHA_WRITTEN)
+        blocks = [self.uncorrectable(), self.uncorrectable(), self.light()]
+        start = self.next_block_edge(16)
+        plan = self.planned(start, len(blocks))
+        self.send_at(start, blocks=blocks)
+        first_lost, first_counted = plan[0][2], plan[1][2]
+        low_lost = plan[2][0] - 1
+        high_lost = first_lost - 1
+        low_counted = first_counted - 12
+        high_counted = first_counted - 2
+        for level, edge in ((0, low_lost), (1, high_lost), (0, low_counted), (1, high_counted)):
+            self.plan_reset("preset_ni", level, edge)
+
+        # FIRST PULSE
+        transfer = await self.access_at(low_lost + ASSERT_EDGES, "ALPHA")
+        self.check(transfer.rdata == ALPHA_WRITTEN and transfer.wait_states == 1,
+                   f"ALPHA read ending where the internal reset asserts gives 0x{transfer.rdata:08x} after "
+                   f"{transfer.wait_states} wait states")
+        await self.until_cycle(high_lost + RELEASE_EDGES - 1)
+        self.counters_read = {name: [] for name in COUNTERS}
+        transfer = await self.access("BLOCKS")
+        self.check(transfer.setup_cycle == high_lost + RELEASE_EDGES and transfer.wait_states == 1,
+                   f"the read of BLOCKS set up at edge {transfer.setup_cycle} took {transfer.wait_states} wait "
+                   f"states, preset_ni first sampled high at edge {high_lost}")
+        self.check(transfer.rdata == 0, f"BLOCKS reads {transfer.rdata} after a first output beat at the second "
+                                        f"high sample")
+        await self.expect_read("UNCORR_BLOCKS", 0, "first beat at the second high sample")
+        await self.expect_read("IRQ_STATUS", 0, "first beat at the second high sample")
+
+        # SECOND PULSE
+        await self.until_cycle(high_counted + RELEASE_EDGES - 2)
+        self.env.apb.monitor.expected_wait_states = None
+        transfer = await self.access("ALPHA")
+        self.env.apb.monitor.expected_wait_states = 1
+        fourth_high = high_counted + RELEASE_EDGES
+        self.check(transfer.setup_cycle == fourth_high - 1 and fourth_high + 1 <= transfer.end_cycle <= fourth_high + 2,
+                   f"the read set up at edge {transfer.setup_cycle} ended at edge {transfer.end_cycle}, "
+                   f"preset_ni first sampled high at edge {high_counted}")
+        self.logger.info(f"the read set up at the third high sample took {transfer.wait_states} wait states")
+        self.check(transfer.rdata == SPEC_RESET["ALPHA"], f"ALPHA reads 0x{transfer.rdata:08x} after preset_ni")
+        self.counters_read = {name: [] for name in COUNTERS}
+        await self.expect_read("BLOCKS", 1, "first beat at the third high sample")
+        await self.expect_read("UNCORR_BLOCKS", 1, "first beat at the third high sample")
+        await self.expect_read("IRQ_STATUS", IRQ_UNCORR, "first beat at the third high sample")
+
+        self.check(self.cycle() < plan[2][2], f"the reads ran past edge {plan[2][2]}, where the last block leaves")
+        await self.finish()
 
 
 # RANDOM START

@@ -113,7 +113,8 @@ class Scoreboard:
     Each synchronizer's block flag keeps the other domain's values out. The
     register model folds its own flag into CTRL.EN and the tables it gives
     the data path, and while the data path flag stands the registers see no
-    events and STATUS zero.
+    events and STATUS zero. The register flag holds back no events. Only
+    the internal register reset loses them.
     """
 
     def __init__(self, r, start_edge, decode_cache=True):
@@ -137,23 +138,22 @@ class Scoreboard:
     def step(self, valid, start, data, apb, rst_level, preset_level):
         """Take one edge and return the data path output expected at it."""
         regs = self.regs
-        registers_blocked = self.preset.flag
         output = self.predictor.step(valid, start, data, regs.en, regs.alpha_table, regs.beta_table,
                                      dp_reset=self.rst.internal)
 
         data_path_blocked = self.rst.flag
-        events = self.predictor.events_reaching
-        if data_path_blocked or registers_blocked:
-            events = NO_EVENTS
+        events = NO_EVENTS if data_path_blocked else self.predictor.events_reaching
         status = (0, 0) if data_path_blocked else self.predictor.status_before
-        if self.preset.internal:
+        registers_in_reset = self.preset.internal
+        self.rst.edge(rst_level)
+        change = self.preset.edge(preset_level)
+        if registers_in_reset:
             regs.reset()
         else:
-            regs.step(apb, events, data_path_blocked, status, preset_n=preset_level)
+            regs.step(apb, events, data_path_blocked, status, blocked=self.preset.flag)
             self.count(events)
 
-        self.rst.edge(rst_level)
-        if self.preset.edge(preset_level) == "asserted":
+        if change == "asserted":
             regs.reset()
             self.register_resets += 1
             self.counted = dict.fromkeys(self.counted, 0)

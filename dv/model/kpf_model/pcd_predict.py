@@ -42,13 +42,16 @@ class ResetSync:
     """One reset synchronizer, stepped with the level sampled at each edge.
 
     flag and internal are the block flag and the internal reset as they
-    stand after the last edge. The internal reset asserts at the edge after
-    the first low sample, also when the input is high again at that edge.
-    It is removed after the second high sample and the flag after the third.
-    Both start set, as after power-on with the input held low.
+    stand after the last edge. The first flop only samples the input, and
+    the rest acts on its output one edge later. With L0 the first low
+    sample, the flag is set at L0 + 1 and the internal reset asserts at
+    L0 + 2, also when the input is high again by then. The internal reset is
+    removed after the third high sample and the flag after the fourth.
+    Everything starts set, as after power-on with the input held low.
     """
 
     def __init__(self):
+        self.sampled = 0                 # first flop
         self.low = True
         self.flag = True
         self.internal = True
@@ -62,6 +65,7 @@ class ResetSync:
             self.assert_due = False
             self.internal = True
             change = "asserted"
+        level, self.sampled = self.sampled, int(bool(level))
         if not level:
             if not self.low:
                 self.flag = True
@@ -116,7 +120,7 @@ class PcdPredictor:
     Readings of the interface specification that the model makes:
 
     - Edge 0 is the first edge at which the internal reset no longer stands,
-      which is the third edge that samples rst_ni high.
+      which is the fourth edge that samples rst_ni high.
     - BUSY reads high after edge e when a complete block is waiting or in
       decoding, or when a block's last output beat comes after edge e.
     - A block waiting past the limit of two (which the input rules make

@@ -105,21 +105,23 @@ class PcdRegs:
 
     The caller runs the register reset's synchronizer. It calls reset() at
     every edge at which the internal reset stands, after step() at the edge
-    that asserts it or in place of step() at the later ones, and passes
-    preset_ni as sampled to step(). Readings of the interface specification
-    that the model makes:
+    that asserts it or in place of step() at the later ones, and passes the
+    block flag as it stands after the edge to step(). Readings of the
+    interface specification that the model makes, with L0 the first low
+    sample of preset_ni and H3 and H4 the third and fourth high samples:
 
-    - The block flag stands after the first low sample L and clears after
-      the third high sample H3. Events reaching the registers at edges
-      L + 1 to H3 are lost. While the flag stands the data path sees
-      CTRL.EN as 0 and the reset tables, so en, alpha_table and beta_table
-      give those values.
+    - The flag stands after edges L0 + 1 to H3, and while it stands the data
+      path sees CTRL.EN as 0 and the reset tables, so en, alpha_table and
+      beta_table give those values.
+    - Only the internal reset loses events. Those reaching the registers up
+      to edge H3 are gone after the release, and those from H4 on count,
+      although the flag still stands at H4.
     - The flag keeps the data path from the registers, not the APB port,
       which waits while the register domain is in reset. pready_o is low in
-      the cycles after edges L + 1 to H2, so a transfer may still complete
-      at edge L + 1.
+      the cycles after edges L0 + 2 to H3, so a transfer may still complete
+      at edge L0 + 2.
     - A transfer that met the internal reset completes with pready_o high
-      in the first or the second cycle after H3, and reads what it would
+      in the first or the second cycle after H4, and reads what it would
       read if its first access cycle ended at the edge before completion.
     - A write to a counter is ignored without error, as for the read-only
       registers.
@@ -165,11 +167,11 @@ class PcdRegs:
         return BETA_RESET if self.blocked else unpack_table(self.beta)
 
     # ONE EDGE
-    def step(self, apb, events, dp_block, status, preset_n=1):
+    def step(self, apb, events, dp_block, status, blocked=False):
         """Take one rising edge and return the transfer that completed at it, or None.
 
-        preset_n is preset_ni as sampled at the edge. A low level raises the
-        block flag, which reset() then holds until the next step().
+        blocked is the register domain's block flag after the edge. reset()
+        holds it set until the next step().
         """
         self.edge += 1
         bus = bus_inputs(apb)
@@ -180,10 +182,10 @@ class PcdRegs:
         irq_next = int(bool(self.irq_status & self.irq_enable))
         status_word = 0 if dp_block else (int(receiving) | int(busy) << 1)
         cleared, w1c = self.apb_edge(bus, status_word)
-        self.count(NO_EVENTS if self.blocked or dp_block else events, cleared, w1c)
+        self.count(NO_EVENTS if dp_block else events, cleared, w1c)
         self.irq = irq_next
 
-        self.blocked = not preset_n
+        self.blocked = bool(blocked)
         self.resetting = False
         self.expect, self.unchecked = self.next_expect()
         return self.last_completion

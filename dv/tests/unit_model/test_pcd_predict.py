@@ -218,14 +218,18 @@ def test_disable_drops_partial_and_keeps_complete():
 # RESETS
 def test_reset_sync_timing():
     sync = ResetSync()
-    levels = [0, 0, 1, 1, 1, 1, 0, 1, 1, 1, 1]
+    levels = [0, 0, 1, 1, 1, 1, 1, 0, 1, 1, 1, 1, 1]
     seen = [(sync.edge(level), sync.internal, sync.flag) for level in levels]
-    assert seen[3] == ("released", False, True)
-    assert seen[4] == (None, False, False)
-    assert seen[6] == (None, False, True)
-    assert seen[7] == ("asserted", True, True)
-    assert seen[8] == ("released", False, True)
-    assert seen[9] == (None, False, False)
+    assert seen[3] == (None, True, True)
+    assert seen[4] == ("released", False, True)
+    assert seen[5] == (None, False, False)
+
+    # a one-edge pulse at edge 7
+    assert seen[7] == (None, False, False)
+    assert seen[8] == (None, False, True)
+    assert seen[9] == ("asserted", True, True)
+    assert seen[10] == ("released", False, True)
+    assert seen[11] == (None, False, False)
 
 
 def test_data_path_reset_drops_everything():

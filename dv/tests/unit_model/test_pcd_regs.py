@@ -39,7 +39,7 @@ class Bench:
         self.irq = {}                    # edge -> irq_o in the cycle after it
         self.ready = {}                  # edge -> expected pready_o in the cycle after it
         if released:
-            self.idle(3)
+            self.idle(4)
 
     @property
     def next_edge(self):
@@ -49,12 +49,15 @@ class Bench:
         t = self.next_edge
         level = self.preset.get(t, 1)
         done = None
-        if self.sync.internal:
+        in_reset = self.sync.internal
+        change = self.sync.edge(level)
+        if in_reset:
             self.regs.reset()
             self.regs.edge += 1
         else:
-            done = self.regs.step(bus, self.events.get(t), t in self.dp_block, self.status.get(t, (0, 0)), level)
-        if self.sync.edge(level) == "asserted":
+            done = self.regs.step(bus, self.events.get(t), t in self.dp_block, self.status.get(t, (0, 0)),
+                                  self.sync.flag)
+        if change == "asserted":
             self.regs.reset()
         self.irq[t] = self.regs.expected_irq()
         self.ready[t] = self.regs.expected_apb()[0]
@@ -308,13 +311,13 @@ def test_power_on_holds_transfers():
     assert bench.sync.internal
     done, setup, rdata = bench.transfer(address_of("ID"))
     assert setup == 0
-    # setup at edge 0, the flag clears after edge 2 and the master takes pready at once
-    assert done.held and done.edge == 3
+    # setup at edge 0, the internal reset is removed after edge 2 and the master takes pready at once
+    assert done.held and done.edge == 4
     assert rdata == ID_VALUE
     bench = Bench(released=False)
-    bench.idle(2)
+    bench.idle(3)
     done, setup, rdata = bench.transfer(address_of("ID"))
-    assert setup == 2 and done.edge == 4 and not done.held
+    assert setup == 3 and done.edge == 5 and not done.held
 
 
 def test_transfer_ending_as_the_reset_asserts():
@@ -322,11 +325,11 @@ def test_transfer_ending_as_the_reset_asserts():
     bench.write("IRQ_ENABLE", 3)
     bench.events[bench.next_edge] = UNCORR
     bench.idle(3)
-    low = bench.next_edge + 1
+    low = bench.next_edge
     bench.preset[low] = 0
-    # the first access cycle ends at the first low sample, the transfer at the edge the reset asserts
+    # the first access cycle ends at the edge that sets the flag, the transfer at the edge the reset asserts
     done, setup, rdata = bench.transfer(address_of("IRQ_STATUS"))
-    assert setup == low - 1 and done.edge == low + 1 and not done.held
+    assert setup == low and done.edge == low + 2 and not done.held
     assert rdata == 1
     assert bench.regs.irq_status == 0
 
@@ -345,16 +348,17 @@ def test_preset_in_mid_traffic(tolerant_ready):
     bench.preset.update({low: 0, low + 1: 0})
     for edge in range(low, low + 5):
         bench.events[edge] = PROTO
-    # setup at the first low sample, so the access phase meets the internal reset
+    # setup at the edge that sets the flag, so the access phase meets the internal reset
+    bench.step()
     done, setup, rdata = bench.transfer(address_of("IRQ_STATUS"), tolerant_ready=tolerant_ready)
-    assert setup == low and done.held
-    high3 = low + 4
-    assert done.edge == high3 + 1 + (1 - tolerant_ready)
+    assert setup == low + 1 and done.held
+    high4 = low + 5
+    assert done.edge == high4 + 1 + (1 - tolerant_ready)
     assert rdata == 0
     assert bench.regs.en == 0 and bench.regs.alpha_table == ALPHA_RESET
-    assert bench.irq[low] == 1 and bench.irq[low + 1] == 0
-    assert bench.ready[low] == 0
-    assert all(bench.ready[edge] == 0 for edge in range(low + 1, high3))
+    assert bench.irq[low + 1] == 1 and bench.irq[low + 2] == 0
+    assert bench.ready[low + 1] == 0
+    assert all(bench.ready[edge] == 0 for edge in range(low + 2, high4))
     assert bench.read("PROTO_ERRORS") == 0
     for name in ("CTRL", "ALPHA", "IRQ_ENABLE", "IRQ_STATUS"):
         assert bench.read(name) == REGISTERS[name][2]
@@ -372,26 +376,29 @@ def test_preset_views_and_events():
     for _ in range(8):
         bench.step()
         views[bench.regs.edge] = (bench.regs.en, bench.regs.beta_table)
-    assert views[low - 1] == (1, (5,) * 8)
-    assert all(views[edge] == (0, BETA_RESET) for edge in range(low, low + 4))
+    assert views[low - 1] == views[low] == (1, (5,) * 8)
+    assert all(views[edge] == (0, BETA_RESET) for edge in range(low + 1, low + 4))
     assert views[low + 4] == (0, BETA_RESET)
-    # a one-edge pulse: low at L, high from L + 1, flag clear after L + 3
+    # A one-edge pulse sets the flag after edges L + 1 to L + 3 and holds the
+    # internal reset after L + 2 alone. The events of L + 4 and L + 5 count,
+    # although the flag still stands at L + 4.
     assert bench.read("PROTO_ERRORS") == 2
 
 
-def test_setup_at_third_high_edge_is_normal():
+def test_setup_at_fourth_high_edge_is_normal():
     bench = Bench()
+    low = bench.next_edge
+    bench.preset[low] = 0
+    bench.until(low + 4)
+    done, setup, _ = bench.transfer(address_of("VERSION"))
+    assert setup == low + 4 and done.edge == setup + 2 and not done.held
+
+    # set up at the third high sample, the last edge of the internal reset
     low = bench.next_edge
     bench.preset[low] = 0
     bench.until(low + 3)
     done, setup, _ = bench.transfer(address_of("VERSION"))
-    assert setup == low + 3 and done.edge == setup + 2 and not done.held
-
-    bench.preset[bench.next_edge] = 0
-    bench.step()
-    bench.until(bench.next_edge + 1)
-    done, setup, _ = bench.transfer(address_of("VERSION"))
-    assert done.held and done.edge == setup + 2
+    assert setup == low + 3 and done.held and done.edge == setup + 2
 
 
 def test_random_traffic_against_a_plain_count():
@@ -445,8 +452,8 @@ def test_write_held_by_the_reset_takes_effect_at_completion():
     bench = Bench()
     low = bench.next_edge + 1
     bench.preset[low] = 0
-    # setup at edge low + 1, where the internal reset asserts
-    bench.idle(2)
+    # setup at edge low + 2, where the internal reset asserts
+    bench.idle(3)
     done, setup, _ = bench.transfer(address_of("IRQ_ENABLE"), 3, tolerant_ready=0)
-    assert setup == low + 1 and done.held and done.edge == low + 5
+    assert setup == low + 2 and done.held and done.edge == low + 6
     assert bench.read("IRQ_ENABLE") == 3
