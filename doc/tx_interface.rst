@@ -118,7 +118,7 @@ The data path takes a group's configuration two edges after the registers.
 For a GRP_CFG write that completes at edge ``E`` (the edge that ends the
 access phase), the data path enable of the group changes at edge
 ``Edp = E + 2``, so it is high from cycle ``E + 3`` on. After the data path
-reset, ``Edp`` is the third edge at which ``rst_ni`` is sampled high.
+reset, ``Edp`` is the fourth edge at which ``rst_ni`` is sampled high.
 
 The group starts at the first edge ``S`` with ``S >= Edp + 32`` at which
 ``lane_ready_i`` of lane 0 of every PHY of the group is sampled high. All its
@@ -234,12 +234,15 @@ with a disable and an enable.
 Resets
 ------
 
-Each reset input passes its own synchronizer, as in the receiver. The
-synchronizer sets a block flag at the first rising edge at which the input is
-sampled low, and asserts its internal reset at the next edge. On release, the
-internal reset is removed just after the second edge at which the input is
-sampled high, and the block flag one edge later. While a block flag is set,
-the other domain ignores everything from the domain in reset.
+Each reset input passes its own synchronizer, as in the receiver. With ``L0``
+the first rising edge at which the input is sampled low, the synchronizer sets
+a block flag at edge ``L0 + 1`` and asserts its internal reset at edge ``L0 +
+2``, also for a pulse that is high again by then. Its first flop samples the
+asynchronous input, and neither the flag nor the internal reset is taken from
+it. On release, the internal reset is removed just after the third edge at
+which the input is sampled high, and the block flag one edge later. While a
+block flag is set, the other domain ignores everything from the domain in
+reset.
 
 .. list-table::
    :header-rows: 1
@@ -248,24 +251,24 @@ the other domain ignores everything from the domain in reset.
      - Effect
      - First transfer after release
    * - ``rst_ni``
-     - The data path runs through edge ``L + 1``, where ``L`` is the first
+     - The data path runs through edge ``L + 2``, where ``L`` is the first
        edge at which ``rst_ni`` is sampled low, and is cleared just after
        it, so ``blk_ready_o`` is low and every lane sends zeros from cycle
-       ``L + 2``. Blocks in the FIFOs are lost. Registers and counters keep
-       their values, count data path events up to edge ``L - 1`` and take
-       none after, and the status registers read zero. Every enabled group
+       ``L + 3``. Blocks in the FIFOs are lost. Registers and counters keep
+       their values, count data path events up to edge ``L`` and take none
+       after, and the status registers read zero. Every enabled group
        starts again after release as if just enabled, with ``Edp`` at the
-       third edge at which ``rst_ni`` is sampled high.
+       fourth edge at which ``rst_ni`` is sampled high.
      - A block accepted at edge ``Edp + 2`` or later. Lane words as the
        start rule gives them.
    * - ``preset_ni``
      - With ``L`` the first edge at which ``preset_ni`` is sampled low, the
-       data path enable of every group falls at edge ``Edq = L + 1``, so
+       data path enable of every group falls at edge ``Edq = L + 2``, so
        every group stops as after a disable, and no event of the stop is
        counted. The registers, counters and interrupt state are cleared just
-       after edge ``L + 1``, so ``blk_ready_o`` and ``irq_o`` are low from
-       cycle ``L + 2``. After release every group is disabled and drains.
-     - An APB transfer whose setup phase is sampled at the third edge after
+       after edge ``L + 2``, so ``blk_ready_o`` and ``irq_o`` are low from
+       cycle ``L + 3``. After release every group is disabled and drains.
+     - An APB transfer whose setup phase is sampled at the fourth edge after
        ``preset_ni`` is sampled high, or later, completes normally. One
        started earlier waits with ``pready_o`` low and then completes.
 
@@ -280,7 +283,10 @@ are ignored without error. Counters are 32 bits, saturate, and clear on read
 with the value at the edge that ends the first access cycle. Interrupt status
 bits are W1C and ``irq_o`` follows status and enable by one cycle. A counter,
 status register or interrupt bit shows a data path event at most three edges
-after the edge at which the event shows at the ports.
+after the edge at which the event shows at the ports. For a block taken from a
+slot (client, OH or replacement block), the edge at which the event shows at
+the ports is the edge of its take. Status registers read their value at the
+edge ending the first access cycle.
 
 .. list-table:: Register map
    :header-rows: 1

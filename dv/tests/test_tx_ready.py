@@ -1,7 +1,8 @@
 import pyuvm
 
+from kpf_model.tx_framer import ENABLE_DELAY, IRQ_MISMATCH, address_of
 from kpf_tx_env.base_test import TxBaseTest, group
-from kpf_tx_env.stimulus import AllReady, HeldLow, LaneDifference, PhyReady, RandomValid, phy_lanes
+from kpf_tx_env.stimulus import ALL_LANES, AllReady, HeldLow, LaneDifference, PhyReady, RandomValid, phy_lanes
 
 
 class RandomReady(TxBaseTest):
@@ -144,3 +145,101 @@ class ReadyMismatchAtStart(TxBaseTest):
         await self.finish([cfg])
         mismatches = self.counter_total("GRP_MISMATCH_CNT", cfg.index)
         self.check(mismatches == 2, f"GRP_MISMATCH_CNT[{cfg.index}] read {mismatches} in all")
+
+
+# LAST RUNNING CYCLES
+class ReadyAfterDisable:
+    """Every lane ready, but for one pattern in cycle Edq + after of the write that clears EN of a group."""
+
+    def __init__(self, transfers, address, pattern, after):
+        self.transfers = transfers
+        self.address = address
+        self.pattern = pattern
+        self.after = after
+        self.applied = []                # cycles given the pattern
+
+    def __call__(self, cycle):
+        for transfer in reversed(self.transfers):
+            if transfer.write and transfer.address & 0xFFC == self.address:
+                if not transfer.wdata & 1 and cycle == transfer.edge + ENABLE_DELAY + self.after:
+                    self.applied.append(cycle)
+                    return self.pattern
+                break
+        return ALL_LANES
+
+
+class ReadyMismatchAtStop(TxBaseTest):
+    """One cycle of lane readies that differ inside the 800G PHY of group 4, in cycle Edq or Edq + 1 of its stop.
+
+    The group is running up to cycle Edq + 1, so the cycle counts as one
+    ready mismatch in both places.
+    """
+
+    pattern = 0xFFFF_0000
+    after = 1                        # cycles after Edq
+    bound = 4000
+
+    async def body(self):
+        cfg = group(4, 3, 1, 0, m=4, gid=0x74)
+        ready = ReadyAfterDisable(self.env.lockstep.transfers, address_of("GRP_CFG", cfg.index), self.pattern,
+                                  self.after)
+        self.env.lockstep.ready = ready
+        mismatch_bit = 1 << (IRQ_MISMATCH + cfg.index)
+        if not await self.bring_up(cfg):
+            return
+        await self.cycles(300)
+        before = await self.read("GRP_MISMATCH_CNT", cfg.index)
+        self.check(before == 0, f"GRP_MISMATCH_CNT[4] reads {before} with every lane ready")
+
+        disable = await self.write("GRP_CFG", cfg.register & ~1, cfg.index)
+        edq = disable.edge + ENABLE_DELAY
+        self.logger.info(f"GRP_CFG[4] cleared EN at edge {disable.edge}, so Edq = {edq}")
+        await self.cycles(20)
+        count = await self.read("GRP_MISMATCH_CNT", cfg.index)
+        status = await self.read("IRQ_STATUS")
+
+        where = f"0x{self.pattern:08x} in cycle Edq{f' + {self.after}' if self.after else ''}"
+        self.check(ready.applied == [edq + self.after],
+                   f"the pattern was driven in cycles {ready.applied}, planned for {edq + self.after}")
+        self.check(count == 1, f"GRP_MISMATCH_CNT[4] reads {count} after {where}, expected 1")
+        self.check(status & mismatch_bit, f"IRQ_STATUS reads 0x{status:06x} after {where}, bit 12 expected set")
+
+        await self.drained()
+        await self.read("GRP_MISMATCH_CNT", cfg.index)
+        self.compare_total("GRP_MISMATCH_CNT", cfg.index)
+
+
+@pyuvm.test()
+class ReadyMismatchLastCycleUpper(ReadyMismatchAtStop):
+    """Lanes 16 to 31 high and 0 to 15 low in cycle Edq + 1."""
+
+    seed = 7209
+
+
+@pyuvm.test()
+class ReadyMismatchLastCycleLower(ReadyMismatchAtStop):
+    """Lanes 0 to 15 high and 16 to 31 low in cycle Edq + 1."""
+
+    seed = 7210
+    pattern = 0x0000_FFFF
+
+
+@pyuvm.test()
+class ReadyMismatchLastCycleLane0(ReadyMismatchAtStop):
+    """Lane 0 alone low in cycle Edq + 1, a difference inside one slice."""
+
+    seed = 7211
+    pattern = 0xFFFF_FFFE
+
+
+@pyuvm.test()
+class ReadyMismatchAtEdqUpper(ReadyMismatchAtStop):
+    seed = 7212
+    after = 0
+
+
+@pyuvm.test()
+class ReadyMismatchAtEdqLower(ReadyMismatchAtStop):
+    seed = 7213
+    pattern = 0x0000_FFFF
+    after = 0

@@ -154,10 +154,10 @@ class TxRegisterModel:
         """Reset values, with every group draining for 256 cycles once the internal reset is removed.
 
         release is the first edge that samples preset_ni high. The internal
-        reset is removed just after the next edge.
+        reset is removed just after the third such edge, release + 2.
         """
         self.values = {key: TX_REGISTERS[key[0]].reset for key in tx_rw_registers()}
-        self.drain_end = [None if release is None else release + 1 + DRAIN_CYCLES] * GROUPS
+        self.drain_end = [None if release is None else release + 2 + DRAIN_CYCLES] * GROUPS
         self.drained_config = [None] * GROUPS
 
     def config(self, group):
@@ -351,7 +351,7 @@ class TxRegisterBench(pyuvm.uvm_test):
         dut.preset_ni.value = 1
         released = rising_edge_after(get_sim_time("ps"))
         self.model.reset(released)
-        await self.until_cycle(released + 2)
+        await self.until_cycle(released + 3)
         env.irq.active = True
         return released
 
@@ -367,7 +367,7 @@ class TxRegisterBench(pyuvm.uvm_test):
         dut.preset_ni.value = 1
         released = rising_edge_after(get_sim_time("ps"))
         self.model.reset(released)
-        await self.until_cycle(released + 2)
+        await self.until_cycle(released + 3)
         return released
 
     async def draining_reads(self, first, last):

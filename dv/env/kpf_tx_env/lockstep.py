@@ -99,9 +99,9 @@ class LockStep(pyuvm.uvm_component):
         parts = [0] * SLOTS
         await FallingEdge(dut.clk_i)
         model.cycle = clock.cycle()
-        # the reset synchronizers clear the design at the second edge, so the
+        # the reset synchronizers clear the design at the third edge, so the
         # outputs are unknown before that
-        compare_from = model.cycle + 2
+        compare_from = model.cycle + 3
         while True:
             t = clock.cycle()
             if t != model.cycle:

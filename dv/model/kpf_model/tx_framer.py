@@ -262,19 +262,19 @@ class TxFramerModel:
     inputs sampled at the edge that ends it. Cycle t ends at edge t. The
     model follows these readings of the interface specification:
 
-    - A GRP_MISMATCH_CNT cycle is one sampled at an edge t with
-      S < t <= Edq, the edges at which the PHYs advance.
-    - The running bits read high in cycles S + 1 to Edq + 1. OH sent is high
-      once the first OH block of the run was taken.
+    - The running bits read high in cycles S + 1 to Edq + 1, and a ready
+      mismatch is counted in the same cycles, so at the edges t with
+      S < t <= Edq + 1.
+    - OH sent is high once the first OH block of the run was taken.
     - Counters, status registers and interrupt bits may trail a data path
       event by zero to three edges, each event on its own. Reads and irq_o are
       checked against the range this allows.
     - A drain lasts from the edge of the disabling write to 256 edges later,
       so DRAINING reads high in cycles E + 1 to E + 256.
     - With L the first edge that samples a reset input low, the registers
-      take the data path events up to edge L - 1 and none from L until the
-      block flag clears at the third high sample. An internal reset asserts
-      at edge L + 1, also when the input is high again there.
+      take the data path events up to edge L and none from L + 1 until the
+      block flag clears at the fourth high sample. An internal reset asserts
+      at edge L + 2, also when the input is high again there.
     """
 
     def __init__(self, streams=None, seed=0, record=False):
@@ -312,6 +312,8 @@ class TxFramerModel:
         self.status_ring = deque(maxlen=REGISTER_LAG + 1)
 
         # resets, both held low from power-on
+        self.rst_sampled = 0             # first synchronizer flop of each input
+        self.preset_sampled = 0
         self.rst_low = True
         self.preset_low = True
         self.rst_flag = True
@@ -515,11 +517,7 @@ class TxFramerModel:
                 self.build_oh(slot, 0, edge)
         if edge <= run.start:
             return
-        mismatch = False
         for phy in run.phys:
-            ready = lane_ready & phy.lane_mask
-            if ready and ready != phy.lane_mask:
-                mismatch = True
             c = phy.c
             reach = 0
             if c <= 1:
@@ -540,13 +538,20 @@ class TxFramerModel:
                 phy.c = c + reach - 1
             else:
                 phy.c = c + reach
-        if mismatch:
-            self.event(edge, MISMATCH_EVENT, group, IRQ_MISMATCH + group)
+        self.count_mismatch(run, edge, lane_ready)
         if not run.slip and len(run.phys) > 1:
             first = run.phys[0].advances
             if any(abs(phy.advances - first) > SLIP_LIMIT for phy in run.phys[1:]):
                 run.slip = True
                 self.event(edge, SLIP_EVENT, group, IRQ_SLIP + group)
+
+    def count_mismatch(self, run, edge, lane_ready):
+        group = run.cfg.index
+        for phy in run.phys:
+            ready = lane_ready & phy.lane_mask
+            if ready and ready != phy.lane_mask:
+                self.event(edge, MISMATCH_EVENT, group, IRQ_MISMATCH + group)
+                return
 
     def clear_run(self, group):
         run = self.runs[group]
@@ -579,6 +584,13 @@ class TxFramerModel:
         is low. Returns the APB transfer completed at this edge, if any.
         """
         t = self.cycle
+
+        # Neither the flag nor the internal reset is decoded from the flop
+        # that samples a reset input, so the reset rules below see each input
+        # one edge late.
+        rst_n, self.rst_sampled = self.rst_sampled, rst_n
+        preset_n, self.preset_sampled = self.preset_sampled, preset_n
+
         self.edge_events = [0] * COUNTER_COUNT
         self.edge_irq = 0
         self.counting = self.counts_events(rst_n, preset_n)
@@ -600,6 +612,9 @@ class TxFramerModel:
             if run is None:
                 continue
             if run.edq is not None and t == run.edq + 1:
+                # the cycle of the clear is the last running one
+                if run.running:
+                    self.count_mismatch(run, t, lane_ready)
                 self.clear_run(group)
                 continue
             if t > run.edp:

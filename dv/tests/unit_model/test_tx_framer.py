@@ -383,6 +383,71 @@ def test_mismatch_and_slip():
     assert first < stall
 
 
+@pytest.mark.parametrize("pattern, after", [
+    (0xFFFF_0000, 1), (0x0000_FFFF, 1), (0xFFFF_FFFE, 1), (0xFFFF_0000, 0), (0x0000_FFFF, 0)])
+def test_mismatch_in_last_running_cycles(pattern, after):
+    cfg = GroupConfig(4, kind=3, nphy=1, base=0, m=4, gid=0x74)
+    model, bench = started_bench([cfg])
+    run_cycles(bench, 300)
+    assert model.runs[4].start is not None
+    assert read_value(bench, "GRP_MISMATCH_CNT", 4) == (0, 0)
+    bench.write(address_of("GRP_CFG", 4), cfg.register & ~1)
+    bench.settle()
+    edq = bench.results[-1].edge + 2
+    run_cycles(bench, edq + after - model.cycle)
+    bench.step(0xFF, pattern)
+    run_cycles(bench, 20)
+    assert model.runs[4] is None
+    assert read_value(bench, "GRP_MISMATCH_CNT", 4) == (1, 1)
+    assert model.irq_certain >> 12 & 1
+
+
+# RESETS
+def reset_pulse(bench, rst_n=1, preset_n=1, cycles=10):
+    """Sample the given inputs low at one edge L, and return L and blk_ready_o and lane_data_o from cycle L on."""
+    model = bench.model
+    first_low = model.cycle
+    ready, lanes = {}, {}
+    for number in range(cycles):
+        lanes[model.cycle], ready[model.cycle] = model.outputs()[:2]
+        if number:
+            bench.step(0, ALL_READY)
+        else:
+            bench.step(0, ALL_READY, rst_n, preset_n)
+    return first_low, ready, lanes
+
+
+def test_data_path_reset_edges():
+    cfg = GroupConfig(0, kind=0, nphy=2, base=0, m=4, gid=1)
+    model, bench = started_bench([cfg])
+    run_cycles(bench, 300, valid=lambda t: 0)
+    first_low, ready, lanes = reset_pulse(bench, rst_n=0)
+    assert ready[first_low + 2] == 0x03 and lanes[first_low + 2]
+    edp = first_low + 4
+    assert all(ready[t] == 0 and lanes[t] == 0 for t in range(first_low + 3, edp + 2))
+    assert ready[edp + 2] == 0x03
+    assert model.runs[0].edp == edp
+
+
+def test_register_reset_edges():
+    cfg = GroupConfig(0, kind=0, nphy=2, base=0, m=4, gid=1)
+    model, bench = started_bench([cfg])
+    run_cycles(bench, 300, valid=lambda t: 0)
+    first_low, ready, lanes = reset_pulse(bench, preset_n=0)
+    assert ready[first_low + 2] == 0x03 and lanes[first_low + 3]
+    assert all(ready[t] == 0 for t in range(first_low + 3, first_low + 10))
+    assert all(lanes[t] == 0 for t in range(first_low + 4, first_low + 10))
+    assert model.grp_cfg[0] == 0 and model.drain_end == [first_low + 3 + 256] * 8
+
+    # a setup sampled at the third edge after the release may wait, one at the fourth may not
+    for delay, allowed in ((3, True), (4, False)):
+        first_low, _, _ = reset_pulse(bench, preset_n=0, cycles=delay + 1)
+        bench.read(address_of("ID"))
+        bench.settle()
+        result = bench.results[-1]
+        assert result.edge - 2 == first_low + 1 + delay and result.wait_allowed == allowed
+
+
 # REGISTERS
 def test_group_cfg_rules_and_drain():
     model = TxFramerModel(seed=2)
