@@ -344,6 +344,15 @@ module kpf_tx_timer
     end
   end
 
+  // The fields of the slice are those of its group in every running cycle,
+  // the cycle after EN falls included. A BASE above the slice wraps the
+  // offset to 121 or more, above any instance count.
+  logic [INST_W-1:0] offset;
+  logic              in_group;
+
+  assign offset   = INST_W'(SLICE) - INST_W'(cfg.base);
+  assign in_group = offset < instances;
+
   // Markers in the word from the layout fields
   logic [PAY_W-1:0] word_markers;
 
@@ -369,6 +378,7 @@ module kpf_tx_timer
   `KPF_ASSERT(a_level_range, level_q <= LEVEL_W'(TX_SKID_DEPTH))
   `KPF_ASSERT(a_level_zero_idle, !running_q |-> (level_q == '0))
   `KPF_ASSERT(a_alarm_held, (alarm_q && enable) |=> alarm_q)
+  `KPF_ASSERT(a_running_in_group, running_q |-> in_group)
   `KPF_COVER(c_period_wrap, adv_q && wrap_q)
   `KPF_COVER(c_level_full, level_q == LEVEL_W'(TX_SKID_DEPTH))
   `KPF_COVER(c_slip_alarm, alarm_d && !alarm_q)
