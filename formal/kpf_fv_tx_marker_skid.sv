@@ -90,8 +90,11 @@ module kpf_fv_tx_marker_skid
   end
 
   // INPUT RULES
-  // The slice view of a group is all zero while the group is disabled and
-  // holds while it is enabled.
+  // The fields of the slice view hold in every cycle after one with EN set,
+  // the cycle in which EN falls included, and are free while the slice stays
+  // disabled. EN is bit 0.
+  localparam int unsigned FIELDS_W = $bits(kpf_slice_cfg_t) - 1;
+
   kpf_slice_cfg_t cfg_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -106,11 +109,8 @@ module kpf_fv_tx_marker_skid
     if (!init_q) begin
       assume (!rst_ni);
     end
-    if (!slice_cfg_i.en) begin
-      assume (slice_cfg_i == '0);
-    end
-    if (rst_ni && slice_cfg_i.en && cfg_q.en) begin
-      assume (slice_cfg_i == cfg_q);
+    if (rst_ni && cfg_q.en) begin
+      assume (slice_cfg_i[FIELDS_W:1] == cfg_q[FIELDS_W:1]);
     end
   end
 

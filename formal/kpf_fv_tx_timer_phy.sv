@@ -15,12 +15,13 @@ module kpf_fv_tx_timer_phy
   `include "kpf_assert.svh"
 
   // TIMERS
-  kpf_slice_cfg_t [NUM_SLICES-1:0]      slice_cfg;
-  logic           [NUM_SLICES-1:0]      adv;
-  logic           [    SLICES-1:0]      adv_out;
-  logic           [    SLICES-1:0]      running;
-  kpf_tx_word_t   [    SLICES-1:0]      word;
-  logic           [    SLICES-1:0][1:0] level;
+  kpf_slice_cfg_t       [NUM_SLICES-1:0]      slice_cfg;
+  logic                 [NUM_SLICES-1:0]      adv;
+  logic                 [    SLICES-1:0]      adv_out;
+  logic                 [    SLICES-1:0]      running;
+  kpf_tx_word_t         [    SLICES-1:0]      word;
+  logic                 [    SLICES-1:0][1:0] level;
+  kpf_tx_slice_status_t [    SLICES-1:0]      status;
 
   always_comb begin
     slice_cfg = '0;
@@ -46,7 +47,7 @@ module kpf_fv_tx_timer_phy
         .word_o      (word[slice]),
         .mfas_o      (),
         .level_o     (level[slice]),
-        .status_o    ()
+        .status_o    (status[slice])
     );
   end
 
@@ -58,8 +59,12 @@ module kpf_fv_tx_timer_phy
   end
 
   // INPUT RULES
-  // The slice view of a group is all zero while the group is disabled and
-  // holds while it is enabled, because an enabled group takes only a disable.
+  // The data path copy takes the fields of a slice only with a set EN, and
+  // an enabled group takes only a disable. So the fields hold in every cycle
+  // after one with EN set, the cycle in which EN falls included. They are
+  // free while the slice stays disabled. EN is bit 0.
+  localparam int unsigned FIELDS_W = $bits(kpf_slice_cfg_t) - 1;
+
   kpf_slice_cfg_t cfg_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -74,11 +79,8 @@ module kpf_fv_tx_timer_phy
     if (!init_q) begin
       assume (!rst_ni);
     end
-    if (!slice_cfg_i.en) begin
-      assume (slice_cfg_i == '0);
-    end
-    if (rst_ni && slice_cfg_i.en && cfg_q.en) begin
-      assume (slice_cfg_i == cfg_q);
+    if (rst_ni && cfg_q.en) begin
+      assume (slice_cfg_i[FIELDS_W:1] == cfg_q[FIELDS_W:1]);
     end
   end
 
@@ -143,6 +145,38 @@ module kpf_fv_tx_timer_phy
     end
   end
 
+  // READY MISMATCH
+  // The late mismatch flag against lane 0 of the group's PHY, the cycle in
+  // which EN falls included
+  kpf_kind_e                 kind_seen_q;  // KIND of the last cycle with EN set
+  logic      [NUM_LANES-1:0] ready_q;
+  logic      [   SLICES-1:0] running_q;
+  logic      [   SLICES-1:0] mismatch;
+  logic      [   SLICES-1:0] mismatch_expected;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kind_seen_q <= KIND_100G;
+      ready_q     <= '0;
+      running_q   <= '0;
+    end else begin
+      if (slice_cfg_i.en) begin
+        kind_seen_q <= slice_cfg_i.kind;
+      end
+      ready_q   <= lane_ready_i;
+      running_q <= running;
+    end
+  end
+
+  always_comb begin
+    for (int slice = 0; slice < SLICES; slice++) begin
+      automatic int lane0 = LANES_PER_SLICE * int'(kind_home(kind_seen_q, SLICE_IDX_W'(slice)));
+      mismatch[slice] = status[slice].mismatch;
+      mismatch_expected[slice] = running_q[slice]
+          && (ready_q[LANES_PER_SLICE*slice+:LANES_PER_SLICE] != {LANES_PER_SLICE{ready_q[lane0]}});
+    end
+  end
+
   // PROPERTIES
   always @(posedge clk_i) begin
     if (rst_ni) begin
@@ -151,6 +185,9 @@ module kpf_fv_tx_timer_phy
       // the state was cleared in the cycle after a disable
       f_state_equal : assert (&state_equal);
       f_state_idle : assert (cfg_q.en || (state == '0));
+
+      f_kind_seen : assert (!cfg_q.en || (kind_seen_q == cfg_q.kind));
+      f_mismatch : assert (mismatch == mismatch_expected);
     end
   end
 
@@ -168,6 +205,7 @@ module kpf_fv_tx_timer_phy
   always @(posedge clk_i) begin
     if (rst_ni) begin
       c_phy_running : cover (running[SLICES-1] && (slice_cfg_i.kind == KIND_400G) && word[0].valid);
+      c_mismatch_after_fall : cover (mismatch[SLICES-1] && !cfg_q.en && (kind_seen_q == KIND_400G));
     end
   end
 
