@@ -492,8 +492,8 @@ checks the receiver's output against the blocks given to the transmitter.
      - test_tx_full_load (all thirteen tests)
    * - Random ready per PHY with single drops and long low runs, and lanes of
        one PHY with different ready (counted, interrupted, words move on
-       lane 0)
-     - test_tx_ready (all eight tests)
+       lane 0), also in cycles Edq and Edq + 1 of a disable
+     - test_tx_ready (all thirteen tests)
    * - M = 4, 5, 6, 7, 254 and 255, the marker at all six positions of a word
      - test_tx_markers.MarkersM4To7, MarkersM5Bonded, MarkersM254, MarkersM255
    * - Underrun at a payload block, right after the OH block and over a whole
@@ -507,8 +507,10 @@ checks the receiver's output against the blocks given to the transmitter.
      - test_tx_slip (all five tests)
    * - Each reset alone in mid-traffic, access after each reset, random
        start state
-     - test_tx_resets (all four tests; RandomInitialState runs again from
-       random two-state values in ``build/test/tx_random_start``)
+     - test_tx_resets (all six tests, TxResetEdges and
+       TxPresetPulseUnderUnderruns at the edges of one-edge pulses;
+       RandomInitialState runs again from random two-state values in
+       ``build/test/tx_random_start``)
    * - Registers, PSLVERR cases, drain, W1C, clear on read, header values
      - test_tx_registers (all six tests)
    * - Loopback into the receiver: 4 x 200G, a mix filling all 32 lanes, and a
@@ -737,8 +739,10 @@ the cover ``c_slip_alarm``). Slice 0 can only be the home of a group's first
 PHY, so its slip never moves. They are not excluded, because an exclusion
 names a line and would also take out the points of the other seven slices.
 
-The check ``a_gid_stable`` of ``kpf_tx_cfg_sync.sv`` keeps the previous
-GID and enable of each slice in flops of its own, which synthesis leaves out.
+The checks ``a_gid_stable`` and ``a_fields_on_enable`` of
+``kpf_tx_cfg_sync.sv`` (the latter also in ``kpf_cfg_sync.sv``) keep the
+previous GID, fields and enable of each slice in flops of their own, which
+synthesis leaves out.
 Verilator 5.052 takes ``$past`` of a signal declared in a generate loop from
 the first iteration of the loop, which a small example outside the design
 shows, so a check written with ``$past`` there fails under Verilator alone.
