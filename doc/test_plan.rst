@@ -541,7 +541,9 @@ The transmitter's review cases:
 ``make formal`` proves at small sizes, with k-induction at depth 2, that the
 transmit gearbox takes its blocks by the rule and is empty at every marker,
 that a watched bit of a taken block lands in its place in the output chunk,
-that the four timers of one PHY stay equal, that a lane skid never overflows
+that the four timers of one PHY stay equal and flag a ready mismatch of
+their PHY in every running cycle, the one after EN falls included, while the
+slice fields hold from the last enable, that a lane skid never overflows
 and runs empty only before the first word of a start, and that a disabled
 slot neither shows ready nor writes its FIFO.
 
