@@ -14,6 +14,7 @@ module kpf_odm_jc
     input  odm_grp_evt_t      [   NUM_PORTS-1:0]            grp_evt_i,
     input  logic              [   NUM_PORTS-1:0]            port_leave_i,
     input  odm_active_entry_t [     ENTRIES-1:0]            active_i,       // after edge X + 2
+    input  logic                                            csr_block_i,    // register block flag
     output odm_event_t        [   NUM_PORTS-1:0]            evt_o,          // after edge e + 3
     output odm_jc_result_t    [   NUM_PORTS-1:0]            jc_result_o,    // after edge e + 3
     output logic              [NUM_CHANNELS-1:0]            chan_msim_o,    // after edge e + 6
@@ -214,6 +215,30 @@ module kpf_odm_jc
     end
   end
 
+  // REGISTER RESET
+  // The register reset empties the maps at L + 1, but the disable it causes
+  // clears the persistence only at L + 4. The compared map is held at L + 2
+  // and L + 3 to avoid an MSIM against the empty map. The owners follow the
+  // empty map from L + 3, so the channels leave MSIM with their restart.
+  logic csr_block_q;
+  logic csr_block_prev_q;
+  logic map_hold_q;  // after L + 1 and L + 2
+  logic map_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      csr_block_q      <= 1'b0;
+      csr_block_prev_q <= 1'b0;
+      map_hold_q       <= 1'b0;
+      map_held_q       <= 1'b0;
+    end else begin
+      csr_block_q      <= csr_block_i;
+      csr_block_prev_q <= csr_block_q;
+      map_hold_q       <= (csr_block_i && !csr_block_q) || (csr_block_q && !csr_block_prev_q);
+      map_held_q       <= map_hold_q;
+    end
+  end
+
   // SLOT MSIM
   // The active map moves at X + 2 and the persistence at e + 3, so the map
   // is delayed by one edge to give both the same latency.
@@ -246,8 +271,10 @@ module kpf_odm_jc
       msim_out_q   <= '0;
       msim_event_q <= 1'b0;
     end else begin
-      active_q     <= active_i;
-      owner_q      <= active_q;
+      if (!map_hold_q) begin
+        active_q <= active_i;
+      end
+      owner_q      <= map_held_q ? '0 : active_q;
       msim_q       <= msim_d;
       msim_prev_q  <= msim_q;
       msim_out_q   <= msim_prev_q;
@@ -408,5 +435,17 @@ module kpf_odm_jc
       `KPF_ASSERT(a_accepted_has_count, accepted_q[lane][slot] |-> (count_q[lane][slot] != '0))
     end
   end
+
+`ifndef SYNTHESIS
+  // From L + 2 on, only a change of the accepted TSO may move MSIM.
+  for (genvar lane = 0; lane < NUM_PORTS; lane++) begin : g_reset_check
+    for (genvar slot = 0; slot < SLOTS_PER_PORT; slot++) begin : g_slot
+      logic [TSO_W:0] persistence;
+      assign persistence = {accepted_q[lane][slot], accepted_tso_q[lane][slot]};
+      `KPF_ASSERT(a_register_reset_keeps_msim,
+                  (csr_block_prev_q && $stable(persistence)) |-> $stable(msim_d[lane][slot]))
+    end
+  end
+`endif
 
 endmodule

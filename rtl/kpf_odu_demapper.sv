@@ -226,6 +226,7 @@ module kpf_odu_demapper
       .grp_evt_i    (map_grp_evt),
       .port_leave_i (map_port_leave),
       .active_i     (active),
+      .csr_block_i  (block_csr),
       .evt_o        (jc_event),
       .jc_result_o  (jc_result),
       .chan_msim_o  (chan_msim),
