@@ -280,7 +280,9 @@ module kpf_odu_demapper
   );
 
   // CHECKS
-  `KPF_ASSERT(a_no_word_in_reset, block_dp |-> (word_valid_o == '0))
-  `KPF_ASSERT(a_no_event_in_reset, block_dp |-> (evt_valid_o == '0))
+  // The lanes are idle while the internal reset is asserted. In the cycle
+  // after the flag is set, before the reset asserts, a word may still leave.
+  `KPF_ASSERT_CLK(a_no_word_in_reset, clk_i, 1'b1, (rst_dp_n === 1'b0) |-> (word_valid_o == '0))
+  `KPF_ASSERT_CLK(a_no_event_in_reset, clk_i, 1'b1, (rst_dp_n === 1'b0) |-> (evt_valid_o == '0))
 
 endmodule
