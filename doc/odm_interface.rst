@@ -222,16 +222,16 @@ of a slot come from the active map (see Maps and commits).
 
 TSO persistence
   A good OH block gives the slot's TSO value, TSO.VALID with TSO.CHANNEL (bit
-  62 is ignored). When the value equals the slot's candidate, the candidate's
-  count rises, up to 3. Otherwise the value becomes the candidate with a
+  62 is ignored). When the value equals the slot's candidate in all seven
+  bits, the candidate's count rises, up to 3. Otherwise the value becomes the candidate with a
   count of 1. A candidate that reaches a count of 3 becomes the accepted TSO
   of the slot. An OH block that is not good leaves the persistence alone. The
   persistence starts empty, with no accepted TSO.
 
 MSIM
   A slot is in MSIM while it has an accepted TSO that differs from its entry
-  in the active map. Two unassigned values are equal whatever their channel
-  bits. A channel is in MSIM while any slot that it owns in the active map is
+  in the active map. For MSIM, two unassigned values are equal whatever
+  their channel bits. A channel is in MSIM while any slot that it owns in the active map is
   in MSIM. A slot with an accepted TSO of a channel but unassigned in the
   active map is in MSIM, and no channel is squelched for it.
 
@@ -366,12 +366,15 @@ for a block taken at edge ``W + 1``.
 Resets
 ------
 
-Each reset input passes its own synchronizer, as in the framers. The
-synchronizer sets a block flag at the first rising edge at which the input is
-sampled low, and asserts its internal reset at the next edge. On release, the
-internal reset is removed just after the second edge at which the input is
-sampled high, and the block flag one edge later. While a block flag is set,
-the other domain ignores everything from the domain in reset.
+Each reset input passes its own synchronizer, as in the framers. With ``L0``
+the first rising edge at which the input is sampled low, the synchronizer sets
+a block flag at edge ``L0 + 1`` and asserts its internal reset at edge
+``L0 + 2``, also for a pulse that is high again by then. Its first flop
+samples the asynchronous input, and neither the flag nor the internal reset is
+taken from it. On release, the internal reset is removed just after the third
+edge at which the input is sampled high, and the block flag one edge later.
+While a block flag is set, the other domain ignores everything from the domain
+in reset.
 
 .. list-table::
    :header-rows: 1
@@ -388,7 +391,7 @@ the other domain ignores everything from the domain in reset.
        counters keep their values. GRP_STATUS, CHAN_STATUS and SLOT_STATUS
        read zero while the block flag is set. A pending commit is applied at
        once, since every group counts as DISABLED.
-     - A block at the third edge at which ``rst_ni`` is sampled high, or
+     - A block at the fourth edge at which ``rst_ni`` is sampled high, or
        later.
    * - ``preset_ni``
      - Clears the registers, both maps, the claims, pending commits, the
@@ -399,12 +402,14 @@ the other domain ignores everything from the domain in reset.
        Because the maps are empty from edge ``L + 1``, the blocks taken at
        edge ``L`` and later leave no word and no event, and CHAN_STATUS
        shows every channel restarted from edge ``L + 5``. Events of the
-       data path are lost while the block flag is set. APB transfers wait
-       with ``pready_o`` low while the internal register reset is
-       asserted.
-     - An APB transfer whose setup phase is sampled at the third edge after
-       ``preset_ni`` is sampled high, or later, completes normally. One
-       started earlier waits and then completes.
+       data path are lost while the internal register reset is asserted,
+       and count again from the first edge after it is removed. APB
+       transfers wait with ``pready_o`` low while the internal register
+       reset is asserted.
+     - An APB transfer whose setup phase is sampled at the third edge at which
+       ``preset_ni`` is sampled high, or later, completes normally. One set up
+       from edge ``L0 + 1`` to the edge before waits with ``pready_o`` low and
+       then completes.
 
 Registers
 ---------
@@ -538,8 +543,8 @@ Writes are refused with ``pslverr_o`` in these cases:
   group's BASE and NPORT, enabled or not).
 
 A write of GRP_COMMIT with COMMIT clear does nothing. A commit of a group that
-is disabled is walked and applied at once. Clearing REJECTED takes the next
-commit of the group.
+is disabled is walked and applied at once. REJECTED clears at edge ``E`` of
+the group's next accepted commit.
 
 Events
 ------

@@ -1197,8 +1197,15 @@ port as sampled, and every word with the mapper's client blocks.
      - test_odm_sync.SyncFaults
    * - Each reset alone in mid-traffic, an access in the first cycle after
        each, and a start from random register state
-     - test_odm_resets (all three tests, RandomInitialState also from random
-       two-state values of every unit)
+     - test_odm_resets (DataResetInTraffic, RegisterResetInTraffic and
+       RandomInitialState, the last also from random two-state values of
+       every unit)
+   * - The edges of one-edge pulses of each reset at the ports
+     - test_odm_resets.ResetEdges
+   * - No MSIM from a register reset of one, two, three or five cycles after
+       the blocks stop in mid-frame with every slot's TSO accepted
+     - test_odm_resets.NoMsimAfterOneCyclePreset, NoMsimAfterTwoCyclePreset,
+       NoMsimAfterThreeCyclePreset, NoMsimAfterFiveCyclePreset
    * - Every address, access type and reset value, strobes, the refusal
        rules, a rejected commit and its interrupt
      - test_odm_registers.RegisterMap, ConfigRules

@@ -527,9 +527,9 @@ async def demapper_resets_under_traffic(dut):
     if await until_state(bench, 1, RUN, bound, "demapper group 1 did not return to RUN after rst_ni"):
         await ClockCycles(dut.clk_i, rng.randint(200, 2000))
         bench.odm.monitor.expected_wait_states = None
+        # The read is set up one edge after the first low sample, so that its access phase meets the internal
+        # reset. Five low samples hold it until the data path's status of the disable is due.
         read = cocotb.start_soon(bench.odm.transfer(address_of("CHAN_STATUS", 21)))
-        await ClockCycles(dut.clk_i, 1)
-        # five low samples hold the read until the data path's status of the disable is due
         lockstep.set_reset("odm_preset_ni", 0)
         await ClockCycles(dut.clk_i, 5)
         lockstep.set_reset("odm_preset_ni", 1)
@@ -539,6 +539,9 @@ async def demapper_resets_under_traffic(dut):
                        f"returned 0x{rdata:08x} at edge {done.end_cycle}")
         await ClockCycles(dut.clk_i, 4)
         low = next(edge for name, level, edge in lockstep.reset_edges if name == "odm_preset_ni" and not level)
+        bench.check(done.setup_cycle == low + 1 and done.wait_states > 1,
+                    f"the CHAN_STATUS read set up at edge {done.setup_cycle} took {done.wait_states} wait states, "
+                    f"preset_ni first sampled low at edge {low}")
         last = [word.edge for word in lockstep.monitor.words if low <= word.edge <= low + 8]
         bench.log.info(f"preset_ni sampled low at edge {low}, words at edges {last}")
         bench.odm.monitor.expected_wait_states = 1

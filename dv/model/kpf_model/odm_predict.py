@@ -606,10 +606,14 @@ class OdmModel:
     - For the copy, the data path counts as in reset from the edge at which
       its internal reset asserts. The blocks taken at that edge are lost.
     - A register reset empties the data path's maps at edge L, which sets
-      its block flag, so the blocks taken at L see no entry. Those blocks
-      still move the group, the calendar and the TSO persistence, and the
-      groups are disabled from the blocks taken at L + 1. No passed commit
-      is applied from L on, because the register reset drops it at L + 1.
+      its block flag (L0 + 1 for L0 the first low sample), so the blocks
+      taken at L see no entry. Those blocks still move the group, the
+      calendar and the TSO persistence, and the groups are disabled from the
+      blocks taken at L + 1. No passed commit is applied from L on, because
+      the register reset drops it at L + 1.
+    - Data path events that reach the registers while the internal register
+      reset stands are lost. Those at the last edge of the block flag, one
+      edge after the release, count.
     - CHAN_STATUS changes to every channel restarted at edge L + 5, read
       as the first reading gives, so a transfer whose first access cycle
       ends at L + 6 or later returns it. The restart overrides the channel
@@ -649,7 +653,7 @@ class OdmModel:
         # DATA PATH
         if blocks is None:
             blocks = unpack_blocks(valid, sof, err, data, self.num_ports)
-        if not preset_n and not self.preset.flag:
+        if not self.preset.sampled and not self.preset.flag:
             path.preset(edge)
         path.step(edge, blocks, self.rst.internal, self.preset.flag)
 
@@ -659,7 +663,7 @@ class OdmModel:
         if delivered:
             reaching = reaching + [("words", 0, len(delivered)),
                                    ("err_words", 0, sum(word.err for word in delivered))]
-        if self.rst.flag or self.preset.flag:
+        if self.rst.flag or self.preset.internal:
             reaching = []
         else:
             self.words_counted += len(delivered)
@@ -670,7 +674,7 @@ class OdmModel:
             regs.reset()
             regs.edge = edge
         else:
-            regs.step(apb, reaching, None if self.rst.flag else self.view, preset_n)
+            regs.step(apb, reaching, None if self.rst.flag else self.view)
         for key, word in changes:
             self.view.words[key] = word
 
@@ -682,6 +686,7 @@ class OdmModel:
         if self.preset.edge(preset_n) == "asserted":
             regs.reset()
             path.commits_dropped = False
+        regs.blocked = self.preset.flag
         return outputs
 
     # STATE FOR TESTS

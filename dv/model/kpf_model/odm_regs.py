@@ -176,7 +176,7 @@ class OdmRegs(PcdRegs):
         self.copies.append(Copy(group, edge + 2, dict(active_words), list(released)))
 
     # ONE EDGE
-    def step(self, apb, events=(), view=None, preset_n=1):
+    def step(self, apb, events=(), view=None):
         """Take one rising edge. events are the data path events reaching the registers at it."""
         self.edge += 1
         self.view = view
@@ -197,7 +197,6 @@ class OdmRegs(PcdRegs):
         self.irq_status = (self.irq_status & ~self.w1c) | self.rejects | self.raised
 
         self.irq = irq_next
-        self.blocked = not preset_n
         self.resetting = False
         self.expect, self.unchecked = self.next_expect()
         return self.last_completion

@@ -1,4 +1,5 @@
 from collections import deque
+from itertools import islice
 
 import pytest
 
@@ -87,8 +88,9 @@ class Bench:
         outputs = self.model.step(blocks=blocks, apb=self.bus(), rst_n=self.level("rst_ni", edge),
                                   preset_n=self.level("preset_ni", edge))
         self.outputs[edge] = outputs
+        # the register model keeps its last completion through the edges that reset it instead of a step
         done = self.model.regs.last_completion
-        if done is not None:
+        if done is not None and (not self.completions or done is not self.completions[-1]):
             self.completions.append(done)
             self.current = None
         return outputs
@@ -391,11 +393,12 @@ def test_data_path_reset_drops_words(lead):
     assert bench.model.group_state(0) == DISABLED
     assert bench.read("GRP_STATUS", 0) == 0
     bench.idle(160)
-    # rst_ni sampled low at L: the internal reset asserts at L + 1, so the word at L + 1 is the last
+    # rst_ni first sampled low at L0: the flag sets at L0 + 1 and the internal reset at L0 + 2, so the word at
+    # L0 + 2 is the last and WORDS stops at L0 + 1
     words = [edge for edge, _, _ in bench.words()]
-    assert max(words) == low + 1
+    assert max(words) == low + 2
     assert bench.model.group_state(0) == HUNT
-    assert bench.model.regs.counters["WORDS"] == len([edge for edge in words if edge <= low])
+    assert bench.model.regs.counters["WORDS"] == len([edge for edge in words if edge <= low + 1])
 
 
 # SLOT OVERHEAD
@@ -586,11 +589,49 @@ def test_register_reset_holds_transfer():
     bench.write("GRP_CFG", group_config_word(0, 2, 1, 9), 0)
     low = bench.edge + 1
     bench.hold_low("preset_ni", low, 3)
+    bench.step()
     done = bench.transfer(address_of("GRP_CFG", 0))
-    # setup at L, internal reset L + 2 to H2 = L + 4, released transfers complete after H2
-    assert done.edge >= low + 5 and done.held
+    # setup at L0 + 1, internal reset from L0 + 2 to H3 = L0 + 5, so the transfer completes after H4
+    assert done.edge >= low + 7 and done.held
     assert done.rdata == 0x0004_0100
     assert bench.model.group_state(0) == DISABLED
+
+
+def test_register_reset_spares_transfer_set_up_at_first_low_sample():
+    bench = Bench()
+    bench.write("GRP_CFG", group_config_word(0, 2, 1, 9), 0)
+    low = bench.edge + 1
+    bench.hold_low("preset_ni", low, 3)
+    done = bench.transfer(address_of("GRP_CFG", 0))
+    assert done.edge == low + 2 and not done.held
+    assert done.rdata == group_config_word(0, 2, 1, 9)
+    assert bench.read("GRP_CFG", 0) == 0x0004_0100
+
+
+@pytest.mark.parametrize("low_cycles", [1, 2, 3, 5])
+def test_register_reset_after_feed_stops_raises_no_msim(low_cycles):
+    owners = {(q, s): 3 + 8 * q + s // 4 for q in range(2) for s in range(14)}
+    pm = payload_blocks(4)
+    bench = Bench()
+    bench.write("IRQ_ENABLE", IRQ_MSIM)
+    set_up_group(bench, 1, 0, 2, 4, owners)
+    start = bench.edge + 1
+    stream = group_stream([0, 1], 4, 65, slot_client(owners, lambda mf, ch: pm))
+    bench.streams.append(islice(stream, 64 * 160 + 70))
+    bench.until(start + 64 * 160 + 70)
+    model = bench.model
+    assert model.group_state(1) == RUN
+    assert all(model.slot(16 * q + s).accepted == (True, channel) for (q, s), channel in owners.items())
+
+    # the register reset is neither an OH block nor a copy
+    low = bench.edge + 3
+    bench.hold_low("preset_ni", low, low_cycles)
+    bench.until(low + low_cycles + 30)
+    assert bench.read("IRQ_STATUS") == 0
+    assert not any(model.slot(16 * q + s).msim for q, s in owners)
+    assert not any(bench.read("SLOT_STATUS", 16 * q + s) & 1 << 9 for q, s in owners)
+    assert not any(bench.read("CHAN_STATUS", channel) & 1 << 19 for channel in set(owners.values()))
+    assert not any(outputs.irq for outputs in bench.outputs.values())
 
 
 @pytest.mark.parametrize("offset", [20 * 160 + 31, 31 * 160, 31 * 160 + 1])
@@ -598,25 +639,26 @@ def test_register_reset_last_word_and_event(offset):
     owners = {(0, s): 2 for s in range(16)}
     pm = payload_blocks(4)
     bench, start = start_group(owners, 40, slot_client(owners, lambda mf, ch: pm))
-    low = start + offset
-    bench.hold_low("preset_ni", low, 1)
-    bench.until(low + 20)
-    before, at = bench.taken[low - 1][0], bench.taken[low][0]
+    flag_edge = start + offset
+    # preset_ni is sampled low once, one edge ahead of L, the edge that sets the flag
+    bench.hold_low("preset_ni", flag_edge - 1, 1)
+    bench.until(flag_edge + 20)
+    before, at = bench.taken[flag_edge - 1][0], bench.taken[flag_edge][0]
     assert offset % 160 or at.sof
 
     # the block at L - 1 is the last one to leave anything
     edge, _, word = bench.words()[-1]
     if before.sof:
-        assert edge == low + 4
+        assert edge == flag_edge + 4
     else:
-        assert edge == low + 5 and word.data == before.data
+        assert edge == flag_edge + 5 and word.data == before.data
     events = [edge for edge, outputs in bench.outputs.items() if any(event.valid for event in outputs.events)]
     if before.sof:
-        assert max(events) == low + 6
+        assert max(events) == flag_edge + 6
     else:
-        assert max(events) < low + 7
+        assert max(events) < flag_edge + 7
     if at.sof:
-        assert low - 16 * 160 + 7 in events
+        assert flag_edge - 16 * 160 + 7 in events
     assert bench.model.group_state(0) == DISABLED
 
 
@@ -626,13 +668,13 @@ def test_register_reset_channel_status(capture):
     pm = payload_blocks(4)
     bench, start = start_group(owners, 40, slot_client(owners, lambda mf, ch: pm))
     running = pm | 1 << 16
-    low = start + 20 * 160 + 31
-    bench.until(low - 8)
+    flag_edge = start + 20 * 160 + 31
+    bench.until(flag_edge - 8)
     assert bench.read("CHAN_STATUS", 2) == running | 1 << 23
 
     # claims are gone from L + 1, but a read ending at L + 5 still sees the channel before its restart
-    bench.hold_low("preset_ni", low, 1)
-    bench.until(low + capture - 2)
+    bench.hold_low("preset_ni", flag_edge - 1, 1)
+    bench.until(flag_edge + capture - 2)
     done = bench.transfer(address_of("CHAN_STATUS", 2))
-    assert done.edge == low + capture + 1 and not done.held
+    assert done.edge == flag_edge + capture + 1 and not done.held
     assert done.rdata == (running if capture <= 5 else 0)
