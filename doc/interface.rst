@@ -366,16 +366,17 @@ set, the other domain ignores everything from the domain in reset.
        PORT_ERR_BLK_CNT. Blocks presented later, while the flag is set, do
        not. The status registers read zero. Lanes relock and groups align
        again after release.
-     - Lane and decoder words sampled at the fourth edge after ``rst_ni`` is
+     - Lane and decoder words sampled at the fourth edge at which ``rst_ni`` is
        sampled high, and later
    * - ``preset_ni``
      - Clears the registers, counters and interrupt state. Every group is
        disabled and then drains, as after a disable, so the data path flushes
        every group. An APB transfer whose setup phase is sampled at ``L0`` or
        earlier completes normally, and later ones wait with ``pready_o`` low.
-     - An APB transfer whose setup phase is sampled at the fourth edge after
-       ``preset_ni`` is sampled high, or later, completes normally. One
-       started earlier waits and then completes.
+     - An APB transfer whose setup phase is sampled at the third edge at which
+       ``preset_ni`` is sampled high, or later, completes normally. One set up
+       from edge ``L0 + 1`` to the edge before waits with ``pready_o`` low and
+       then completes.
 
 Registers
 ---------

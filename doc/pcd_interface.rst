@@ -243,9 +243,10 @@ is set, the other domain ignores everything from the domain in reset.
        sees CTRL.EN as 0 and the reset values of the tables. APB transfers
        wait with ``pready_o`` low while the internal register reset is
        asserted.
-     - An APB transfer whose setup phase is sampled at the fourth edge at
-       which ``preset_ni`` is sampled high, or later, completes normally.
-       One started earlier waits and then completes.
+     - An APB transfer whose setup phase is sampled at the third edge at which
+       ``preset_ni`` is sampled high, or later, completes normally. One set up
+       from edge ``L0 + 1`` to the edge before waits with ``pready_o`` low and
+       then completes.
 
 Registers
 ---------

@@ -236,13 +236,13 @@ Resets
 
 Each reset input passes its own synchronizer, as in the receiver. With ``L0``
 the first rising edge at which the input is sampled low, the synchronizer sets
-a block flag at edge ``L0 + 1`` and asserts its internal reset at edge ``L0 +
-2``, also for a pulse that is high again by then. Its first flop samples the
-asynchronous input, and neither the flag nor the internal reset is taken from
-it. On release, the internal reset is removed just after the third edge at
-which the input is sampled high, and the block flag one edge later. While a
-block flag is set, the other domain ignores everything from the domain in
-reset.
+a block flag at edge ``L0 + 1`` and asserts its internal reset at edge
+``L0 + 2``, also for a pulse that is high again by then. Its first flop
+samples the asynchronous input, and neither the flag nor the internal reset is
+taken from it. On release, the internal reset is removed just after the third
+edge at which the input is sampled high, and the block flag one edge later.
+While a block flag is set, the other domain ignores everything from the domain
+in reset.
 
 .. list-table::
    :header-rows: 1
@@ -268,9 +268,10 @@ reset.
        counted. The registers, counters and interrupt state are cleared just
        after edge ``L + 2``, so ``blk_ready_o`` and ``irq_o`` are low from
        cycle ``L + 3``. After release every group is disabled and drains.
-     - An APB transfer whose setup phase is sampled at the fourth edge after
-       ``preset_ni`` is sampled high, or later, completes normally. One
-       started earlier waits with ``pready_o`` low and then completes.
+     - An APB transfer whose setup phase is sampled at the third edge at which
+       ``preset_ni`` is sampled high, or later, completes normally. One set up
+       from edge ``L0 + 1`` to the edge before waits with ``pready_o`` low and
+       then completes.
 
 Registers
 ---------
