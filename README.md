@@ -204,8 +204,10 @@ alone, `make test-pcd` the decoder's modules and its SISO testbenches, and
 measures the decoder's coding performance on the model, outside CI, in 5 to
 8 minutes.
 
-Every module runs twice in CI, on the simulator in `make test` and under
-Verilator in `make coverage`, and none runs once. The simulator's run is
+Every top-level and unit module runs twice in CI, on the simulator in
+`make test` and under Verilator in `make coverage`, except the loopback tests
+(`dv/loopback`), the receiver-with-demapper tests (`dv/rx_odm`) and the four
+runs from random start values, which run on the simulator only. The simulator's run is
 four-state, and every block checks there that its outputs are known, with
 $isunknown assertions on each top's outputs and the unknown-bit checks of
 the lock-step models and the unit testbenches. Verilator is two-state and
