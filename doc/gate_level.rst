@@ -289,6 +289,16 @@ After kpf_tx_csr took its interrupt registers from the shared kpf_csr_irq,
 the table, in 462 s (latency) and 459 s (reset check) of simulation on a
 machine loaded by other runs. ``make gate-tx-rtl`` was not run again.
 
+The reset synchronizer then took its fourth flop, and the configuration
+copy began to keep a slice's fields from its last enable. ``make gate-tx``
+ran on the netlist of that RTL (140,110 cells with 29,533 registers), with
+two simulator threads a check beside other runs. The latency test passed with
+the figures in the table, in 210 s of simulation. The reset check passed with
+1,577 cycles, no unknown sample, running 36 cycles after the enable and 39
+after the ``rst_ni`` pulse and 565 blocks accepted, in 244 s.
+``make gate-tx-rtl`` was not run on that RTL as a whole, only its reset
+check.
+
 ``make gate-tx`` took under 10 minutes once the netlist was built, beside
 other runs. Synthesis of the netlist, when it is needed, adds about 5
 minutes on a loaded machine. The routed unit netlists and the other
@@ -442,6 +452,13 @@ kpf_csr_irq, ``make gate-pcd`` ran again on the netlist of that RTL at
 r = 5 (234,013 cells with 56,580 registers). Both checks passed with the
 figures in the table, in 202 s and 353 s of simulation. ``make gate-pcd-rtl``
 was not run again.
+
+After the reset synchronizer took its fourth flop, ``make gate-pcd`` ran on
+the netlist of that RTL at r = 5 (234,410 cells with 56,582 registers). The
+corner test passed with 780 cycles compared and the block figures of the
+table, in 165 s of simulation, and the reset check with 1,715 cycles, no
+unknown sample and 8 blocks compared, in 312 s. ``make gate-pcd-rtl`` was
+not run on that RTL as a whole, only its reset check.
 
 Synthesis at r = 5 took 51 s. ``make gate-pcd`` then took 8 min 46 s with
 both checks side by side. Both checks also passed on the RTL at r = 7, in

@@ -69,10 +69,10 @@ counts for both values of the read strobe, and was not taken again.
      - 22,384
      - full
    * - kpf_cfg_sync
-     - 1,189
+     - 1,204
      - full
    * - kpf_reset_sync
-     - 6
+     - 8
      - full
 
 kpf_inst_align is near 40,000 cells but holds 160 macros, which would need a
@@ -133,7 +133,7 @@ instance.
      - Size laid out
    * - kpf_tx_timer
      - 8, one a slice
-     - 577
+     - 538
      - full, slice 0
    * - kpf_tx_blk_source (with kpf_tx_fifo and kpf_tx_oh_build)
      - 8, one a slot
@@ -157,11 +157,11 @@ instance.
      - full
    * - kpf_tx_cfg_sync
      - 1
-     - 2,119
+     - 2,125
      - full
    * - kpf_reset_sync
      - 2
-     - 6
+     - 8
      - full
 
 Results
@@ -174,9 +174,15 @@ four units at a time, and gave the same figures for every unit but
 kpf_tx_csr. Its row is from a later run of that unit alone
 (``build/pnr/tx_csr/equivalence.done``), after its APB phases and read
 registers moved into kpf_apb_completer and its interrupt registers into
-kpf_csr_irq. kpf_tx_timer and kpf_tx_blk_source
-have since changed for the MFAS of the OH blocks and were not laid out
-again. Every unit passed, and so did both gate-level runs.
+kpf_csr_irq. The tx_timer and tx_cfg_sync rows are from a later run of
+those two units alone
+(``make PNR_GATE=0 PNR_TX_UNITS="tx_timer tx_cfg_sync" pnr-tx``), after the
+configuration copy began to keep a slice's fields from its last enable, and
+the reset_sync row from a run of that unit alone
+(``make PNR_GATE=0 PNR_UNITS=reset_sync pnr``) after the synchronizer took
+its fourth flop. kpf_tx_blk_source has changed since its row, for the MFAS
+of the OH blocks, and was not laid out again. Every unit passed, and so did
+both gate-level runs.
 Slack is in ps and the times are in seconds. Cells and area
 leave out fill, decap and tap cells, so the cell counts include the hold
 buffers.
@@ -195,15 +201,15 @@ buffers.
      - Equivalence
      - Synthesis, layout, check (s)
    * - tx_timer
-     - 703
-     - 98.2
-     - 577.7
-     - 12.0
-     - 789.3
-     - 10.3
+     - 658
+     - 92.6
+     - 545.3
+     - 15.8
+     - 787.5
+     - 12.9
      - 0
      - equivalent
-     - 1, 42, 1
+     - 1, 58, 3
    * - tx_blk_source
      - 6,041
      - 767.0
@@ -255,25 +261,25 @@ buffers.
      - equivalent
      - 7, 298, 28
    * - tx_cfg_sync
-     - 5,134
-     - 621.7
-     - 1,220.4
-     - 22.8
-     - 1,373.5
-     - 10.5
+     - 5,120
+     - 624.8
+     - 1,238.0
+     - 21.3
+     - 1,374.7
+     - 7.6
      - 0
      - equivalent
-     - 1, 42, 1
+     - 1, 66, 2
    * - reset_sync
-     - 11
-     - 1.4
-     - 1,309.7
-     - 16.2
-     - 1,412.9
-     - 11.3
+     - 12
+     - 1.7
+     - 1,309.6
+     - 15.0
+     - 1,412.3
+     - 8.8
      - 0
      - equivalent
-     - 1, 35, 1
+     - 1, 50, 1
 
 Every net was routed, the filled layouts of all eight had no DRC violation
 either, and no check needed unknown values taken as don't care. The whole
@@ -351,8 +357,8 @@ by ``make synth-pcd`` (see the README's measured results).
      - 9,216
    * - kpf_reset_sync
      - 2
-     - 6
-     - 3
+     - 8
+     - 4
 
 Results
 ~~~~~~~
@@ -363,7 +369,8 @@ shared with other jobs. It took 12 minutes 10 seconds with the gate-level
 runs of ``make gate-pcd``. Every unit passed, and so did both gate-level
 runs. The pcd_csr row is from a later run of that unit alone
 (``build/pnr/pcd_csr/equivalence.done``), after its interrupt registers
-moved into kpf_csr_irq. Slack is in ps and the times are in seconds. Cells
+moved into kpf_csr_irq, and the reset_sync row is the shared unit's run
+after the synchronizer took its fourth flop. Slack is in ps and the times are in seconds. Cells
 and area leave out fill, decap and tap cells.
 
 .. list-table::
@@ -440,15 +447,15 @@ and area leave out fill, decap and tap cells.
      - equivalent
      - 8, 300, 22
    * - reset_sync
-     - 11
-     - 1.4
-     - 1,309.7
-     - 16.2
-     - 1,412.9
-     - 11.3
+     - 12
+     - 1.7
+     - 1,309.6
+     - 15.0
+     - 1,412.3
+     - 8.8
      - 0
      - equivalent
-     - 0, 51, 1
+     - 1, 50, 1
 
 Every net was routed, and no equivalence check needed unknown values taken
 as don't care.
@@ -507,8 +514,8 @@ the top and is laid out whole.
      - 6,136
    * - kpf_odm_jc
      - 1
-     - 28,102
-     - 6,233
+     - 30,086
+     - 6,237
    * - kpf_odm_gmp (with 64 kpf_odm_gmp_entry)
      - 1
      - 43,006
@@ -523,8 +530,8 @@ the top and is laid out whole.
      - 2,680
    * - kpf_reset_sync
      - 2
-     - 6
-     - 3
+     - 8
+     - 4
 
 Results
 ~~~~~~~
@@ -535,7 +542,11 @@ machine shared with other jobs, which took 27 minutes 31 seconds. The
 kpf_odm_csr row is from a later run of that unit alone
 (``make PNR_ODM_UNITS=odm_csr pnr-odm``) on the RTL of release 1.0, after the
 register block began to refuse a commit or enable next to a pending commit
-and VERSION took the release value. The other units have since changed only
+and VERSION took the release value. The odm_jc row is from a later run of
+that unit alone (``make PNR_GATE=0 PNR_ODM_UNITS=odm_jc pnr-odm``), after the
+slot overhead began to hold its copy of the active map for two edges after
+a register reset, and the reset_sync row is the shared unit's run after the
+synchronizer took its fourth flop. The other units have since changed only
 in simulation checks, which synthesis leaves out. Every
 unit passed. Slack is in ps and the times are in seconds. Cells and area leave
 out fill, decap and tap cells, so the cell counts include the hold buffers.
@@ -574,15 +585,15 @@ out fill, decap and tap cells, so the cell counts include the hold buffers.
      - equivalent
      - 28, 676, 29
    * - odm_jc
-     - 41,950
-     - 5,571.4
-     - 592.8
-     - 33.4
-     - 1,083.2
-     - 5.7
+     - 44,840
+     - 5,814.1
+     - 597.1
+     - 37.0
+     - 1,088.6
+     - 7.0
      - 0
      - equivalent
-     - 48, 457, 42
+     - 10, 174, 22
    * - odm_gmp
      - 77,058
      - 10,087.7
@@ -614,15 +625,15 @@ out fill, decap and tap cells, so the cell counts include the hold buffers.
      - equivalent
      - 18, 486, 60
    * - reset_sync
-     - 11
-     - 1.4
-     - 1,309.7
-     - 16.2
-     - 1,412.9
-     - 11.3
+     - 12
+     - 1.7
+     - 1,309.6
+     - 15.0
+     - 1,412.3
+     - 8.8
      - 0
      - equivalent
-     - 2, 73, 6
+     - 1, 50, 1
 
 Every net was routed, the filled layouts had no DRC violation either, and
 no equivalence check needed unknown values taken as don't care.
