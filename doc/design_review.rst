@@ -129,11 +129,14 @@ named here runs in ``make test``, and the register count of PR-4 comes from
        them.
      - high
      - Each synchronizer sets a block flag one edge before its internal reset
-       asserts and holds it until one edge after release. The register side
-       ignores data path events and status while the data path flag is set,
-       and the data path holds its copy of the configuration while the
-       register flag is set.
-     - test_review_cases.S3ResetWithLaneEvents.
+       asserts and holds it until one edge after release, and takes both
+       from the flops after the one that samples the input, so the flag is
+       never undecided. The register side ignores data path events and
+       status while the data path flag is set, and the data path holds its
+       copy of the configuration while the register flag is set.
+     - test_review_cases.S3ResetWithLaneEvents, and at the edges of one-edge
+       reset pulses test_resets.DataResetCountEdge and
+       test_cov_resets.RegisterResetTakesHold.
    * - R1
      - A bonded 2 x 100G group at m = 4 with the second PHY 555 cycles late
        has an instance lag of 512 at a target frame that is 2 mod 3. Three
