@@ -594,6 +594,16 @@ commit (142,428 cells, 44 min of simulation).
        8 s of simulation
      - passed, the same figures, 37 min of simulation
 
+After the reset synchronizer took its fourth flop and the slot overhead
+began to hold its copy of the active map after a register reset,
+``make gate-odm`` ran on the full-size netlist of that RTL (145,611 cells),
+with two simulator threads a check beside other runs. The full-load test
+passed with the figures in the table, in 32 min of simulation, and the reset
+check with 6,261 cycles, no unknown sample, RUN 2,571 cycles after the enable
+and again after the ``rst_ni`` pulse and 95 words compared, in 21 min.
+``make gate-odm-rtl`` was not run on that RTL as a whole, only its reset
+check.
+
 A netlist run held about 1.8 GB of memory and simulated 3 to 5 cycles a
 second. Synthesis of the netlist, when it is needed, adds 2 to 3 minutes.
 The routed unit netlists and the other top-level demapper tests were not
