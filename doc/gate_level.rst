@@ -166,6 +166,17 @@ unknown output sample and RUN 2,322 cycles after the enable, in 56 min. The
 two checks ran side by side with two simulator threads each, beside other
 runs. ``make gate-rtl`` was not run again on that RTL.
 
+The reset synchronizer then took its fourth flop, and the configuration
+copy began to keep a slice's fields from its last enable. On the netlist of
+that RTL (484,189 cells, 102,427 registers, 193 macros) ``make gate`` passed
+both checks, side by side with two simulator threads each beside other runs.
+The bring-up compared 3,292 blocks, none lost, duplicated or corrupt, every
+one at 25 cycles, from cycle 2,703 with MFAS 77, in 63 min of simulation, as
+BringupM4 does on the RTL in ``make test``. The reset check ran 3,830 cycles
+with no unknown output sample and RUN 2,322 cycles after the enable, in
+39 min. ``make gate-rtl`` was not run on that RTL as a whole, only its reset
+check.
+
 A netlist run held about 6.4 GB of memory and simulated about 2 cycles a
 second. ``GATE_NETLIST`` can name another netlist with the same ports, such
 as a routed one.

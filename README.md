@@ -225,6 +225,12 @@ That fault of tools/jobserver.py was fixed after the run. Without the stall
 the run would have taken about 97 minutes, and the fixed version was not
 timed on two cores.
 
+The present version, with 16 more top-level tests and the reset and slice
+configuration repairs, ran `.ci/run` once on a clean clone with an empty
+HOME on all 8 cores of an 8-core machine, while the gate-level runs of
+`make gate` and `make gate-odm` held four more. It passed every step in
+42 min 32 s of wall time. It was not timed on two or six cores.
+
 | Cores | Wall time | Processor time |
 |---|---|---|
 | 2 | 104 min 53 s | 189 min (184 user, 5 system) |
@@ -279,13 +285,13 @@ own seeds.
 | Latency, lane input to block output, excluding the decoder port | at most 64 cycles | 25 cycles for every compared block in every test, the fixed value of the interface specification | `make test` (test_latency, test_bringup_100g, test_lane_side, test_full_load) |
 | Lock time after the last lane turns valid, m = 4 | four marker periods (693 cycles) | 647 to 656 cycles | `make test` (test_bringup_100g, test_lane_side) |
 | Blocks lost or duplicated at full load, every PHY kind | none | none | `make test` (test_full_load) |
-| Cells, registers, macros (full size, slow corner) | | 483,905 cells, 102,425 registers, 193 fakeregfile_128x64 | `make synth` |
-| Setup slack at 450 MHz (2222 ps), layout estimate | at least 0 | +6.2 ps paddr_i to pslverr_o (see the known issues), every other path +115.3 ps or more, kpf_lane_deskew not among the latest paths (+211.5 ps in a lane FIFO from its read strobe to the skid) | `make synth` |
-| Setup slack at 450 MHz, ideal clock, every unit | at least 0 | +74.5 ps worst (kpf_csr, data path reset synchronizer to a decoder error counter), kpf_lane_deskew +130.6 ps (a lane FIFO's read strobe into its skid), kpf_inst_align +176.2 ps, outputs +127.9 ps, every other unit +220 ps or more | `make synth` |
-| Line and branch coverage | 90% each | 99.8% lines (1816/1819), 97.8% branches (3542/3621), 175 of 175 cover-point bins | `make coverage coverage-check` |
+| Cells, registers, macros (full size, slow corner) | | 484,189 cells, 102,427 registers, 193 fakeregfile_128x64 | `make synth` |
+| Setup slack at 450 MHz (2222 ps), layout estimate | at least 0 | +21.2 ps paddr_i to pslverr_o (see the known issues), every other path +123.7 ps or more (the data path reset synchronizer through its block flag to a bit error counter) | `make synth` |
+| Setup slack at 450 MHz, ideal clock, every unit | at least 0 | +31.2 ps worst (kpf_csr, the data path reset synchronizer through its block flag to a bit error counter), outputs +188.4 ps, kpf_oh_extract +218.3 ps, kpf_lane_deskew +266.6 ps, every other unit +276 ps or more | `make synth` |
+| Line and branch coverage | 90% each | 99.8% lines (1841/1844), 97.8% branches (3554/3633), 175 of 175 cover-point bins | `make coverage coverage-check` |
 | Proofs at small sizes | deskew release, lane map permutation, instance FIFO order | all proven, depths in formal/, the deskew alignment alarm proven unreachable from legal lane inputs, and the gearbox pad line proven to keep every block, its order and its pad | `make formal` |
 | Mutants | every one killed or proven equivalent, at most two waived | 29 rows (M06 left with its line, M31 drawn in its place, and M01 left with its line when the read registers moved into kpf_apb_completer): 28 killed, 5 of them by another existing test named in the table, M19 proven equivalent, none waived | `make mutants` |
-| Gate-level runs of the synthesized netlist | one top-level test passes, every control output known after reset | both passed on the netlist of this RTL: bring-up at m = 4 with 3,292 blocks compared, none lost, duplicated or corrupt, each at 25 cycles, and the shared reset check with no unknown output (doc/gate_level.rst) | `make gate` (part of `make pnr`) |
+| Gate-level runs of the synthesized netlist | one top-level test passes, every control output known after reset | both passed on the netlist of this RTL (484,189 cells): bring-up at m = 4 with 3,292 blocks compared, none lost, duplicated or corrupt, each at 25 cycles, and the shared reset check with no unknown output (doc/gate_level.rst) | `make gate` (part of `make pnr`) |
 | Top-level modules at another SEED | | SEED 2: 120 tests passed, none failed, every compared block at 25 cycles | `make test SEED=2` (top-level modules) |
 
 Layout at 450 MHz, every unit at the WC and BC corners. Slack is in ps, and
@@ -295,8 +301,11 @@ from one `make pnr` run on the RTL of release 1.0, taken before one comment
 of kpf_deinterleave_gearbox was reworded. The kpf_lane_deskew and kpf_csr
 rows are newer. Those two units were laid out again alone, each with its own
 target, after the read path of the lane FIFOs was reworked for timing and
-kpf_csr took the shared interrupt block kpf_csr_irq. No other receiver unit
-has changed since.
+kpf_csr took the shared interrupt block kpf_csr_irq. The kpf_cfg_sync and
+kpf_reset_sync rows are newer still, from runs of those units alone after the
+configuration copy began to keep a slice's fields from its last enable and
+the reset synchronizer took its fourth flop. No other receiver unit has
+changed since, except in simulation checks, which synthesis leaves out.
 
 | Unit | Size | Cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Target |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -308,8 +317,8 @@ has changed since.
 | kpf_oh_extract | full | 4,746 | 715.5 | 546.8 | 31.6 | 1154.2 | 5.5 | 0 | equivalent | `make pnr` |
 | kpf_inst_align | SLICES=2, FIFO_DEPTH=128, LAG_MAX=128 | 22,863 | 5469.9 | 125.9 | 40.5 | 874.9 | 8.9 | 0 | equivalent | `make pnr` |
 | kpf_csr | full | 28,270 | 3834.7 | 58.8 | 51.5 | 460.6 | 18.0 | 0 | equivalent | `build/pnr/csr/equivalence.done` |
-| kpf_cfg_sync | full | 2,898 | 341.0 | 1253.4 | 20.0 | 1383.0 | 11.0 | 0 | equivalent | `make pnr` |
-| kpf_reset_sync | full | 11 | 1.4 | 1309.7 | 16.2 | 1412.9 | 11.3 | 0 | equivalent | `make pnr` |
+| kpf_cfg_sync | full | 2,909 | 340.1 | 1225.2 | 10.2 | 1367.2 | 10.5 | 0 | equivalent | `build/pnr/cfg_sync/equivalence.done` |
+| kpf_reset_sync | full | 12 | 1.7 | 1309.6 | 15.0 | 1412.3 | 8.8 | 0 | equivalent | `build/pnr/reset_sync/equivalence.done` |
 
 ### Transmitter
 
@@ -317,34 +326,36 @@ has changed since.
 |---|---|---|---|
 | Latency, block acceptance to the lane word with its last bit, ready and valid high | at most 32 cycles, the bound of the interface specification | 9 to 13 cycles for every block accepted after the start and 11 to 14 cycles from the start for the blocks accepted before it, in 1 x 100G, 2 x 200G and 1 x 800G at M = 4 and 1 x 100G at M = 255 | `make test` (test_tx_latency) |
 | Lane words with ready high on every lane | a new word on every lane in every cycle, no underrun while valid is high | every lane word equal to the model in every cycle, none missing, no underrun, every PHY kind and NPHY 1 to 8 | `make test` (test_tx_full_load) |
-| Lane words, ready, irq against the model | every lane word, every cycle | 58 tests passed (the `test_tx_*` modules, their run from random start values and the loopback), none failed, with every lane word, `blk_ready_o` and `irq_o` compared in every cycle | `make test` (test_tx_* modules) |
+| Lane words, ready, irq against the model | every lane word, every cycle | 65 tests passed (the `test_tx_*` modules, their run from random start values and the loopback), none failed, with every lane word, `blk_ready_o` and `irq_o` compared in every cycle | `make test` (test_tx_* modules) |
 | Loopback into the receiver | every lane locks, 20 frames per instance equal, IDs and diagnostic bits captured, no alarm | 3 of 3 passed: 4 x 200G, a mix filling all 32 lanes, staggered PHY readies | `make test` (loopback/test_loopback) |
-| Cells, registers (full size, slow corner) | | 140,036 cells, 29,531 registers | `make synth-tx` |
-| Setup slack at 450 MHz (2222 ps), full size | at least 0 | +100.0 ps ideal clock and +5.0 ps layout estimate, both from pwdata_i to pslverr_o, every unit +198.7 ps or more on the ideal clock | `make synth-tx` |
+| Cells, registers (full size, slow corner) | | 140,110 cells, 29,533 registers | `make synth-tx` |
+| Setup slack at 450 MHz (2222 ps), full size | at least 0 | +123.7 ps ideal clock (paddr_i to pslverr_o) and +48.6 ps layout estimate (pwdata_i to pslverr_o), every unit +123.7 ps or more on the ideal clock | `make synth-tx` |
 | Proofs at small sizes | gearbox order and marker emptiness, timers of a PHY equal, skid bounds, no block taken while disabled | all proven by k-induction at depth 2 (doc/test_plan.rst, Transmitter) | `make formal` |
 | Mutants | every one killed or proven equivalent, at most two waived | 30 rows (M32 to M61): 29 killed, 5 of them by another existing test named in the table, M42 waived with its reason | `make mutants` |
-| Gate-level runs of the synthesized netlist | one top-level test passes, every control output known after reset | both passed on the netlist of this RTL: test_tx_latency.Latency100G with 1,298 cycles compared and 631 blocks at 9 to 14 cycles, and the shared reset check from unknown state with no unknown output (doc/gate_level.rst) | `make gate-tx` (part of `make pnr-tx`) |
-| Line and branch coverage | 90% each | 100% lines (620/620), 99.9% branches (3556/3561), 33 of 33 cover-point bins | `make coverage coverage-check` |
+| Gate-level runs of the synthesized netlist | one top-level test passes, every control output known after reset | both passed on the netlist of this RTL (140,110 cells): test_tx_latency.Latency100G with 1,298 cycles compared and 631 blocks at 9 to 14 cycles, and the shared reset check from unknown state with no unknown output (doc/gate_level.rst) | `make gate-tx` (part of `make pnr-tx`) |
+| Line and branch coverage | 90% each | 100% lines (637/637), 99.8% branches (3560/3567), 33 of 33 cover-point bins | `make coverage coverage-check` |
 
 Layout of the transmitter at 450 MHz, every unit at full size at the WC and BC
 corners, from one `make pnr-tx` run on the RTL of release 1.0. The kpf_tx_csr
 row is newer. That unit was laid out again alone, with its own target, after
 it took the APB completer and then the interrupt block kpf_csr_irq, both
-shared with the receiver. kpf_tx_timer and
-kpf_tx_blk_source changed after release 1.0 too, when the OH blocks took
-their MFAS from the timer, and their rows are from before that change. Slack
-is in ps.
+shared with the receiver. The kpf_tx_timer, kpf_tx_cfg_sync and
+kpf_reset_sync rows are from later runs of those units alone, on the RTL in
+which the configuration copy keeps a slice's fields from its last enable and
+the reset synchronizer has four flops. kpf_tx_blk_source changed after
+release 1.0 too, when the OH blocks took their MFAS from the timer, and its
+row is from before that change. Slack is in ps.
 
 | Unit | Cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Target |
 |---|---|---|---|---|---|---|---|---|---|
-| kpf_tx_timer | 703 | 98.2 | 577.7 | 12.0 | 789.3 | 10.3 | 0 | equivalent | `make pnr-tx` |
+| kpf_tx_timer | 658 | 92.6 | 545.3 | 15.8 | 787.5 | 12.9 | 0 | equivalent | `build/pnr/tx_timer/equivalence.done` |
 | kpf_tx_blk_source | 6,041 | 767.0 | 759.2 | 34.0 | 803.2 | 14.2 | 0 | equivalent | `make pnr-tx` |
 | kpf_tx_gearbox | 9,810 | 1,327.1 | 279.1 | 39.2 | 570.9 | 14.0 | 0 | equivalent | `make pnr-tx` |
 | kpf_tx_lane_mux | 21,588 | 2,500.6 | 1,004.3 | 25.6 | 1,269.1 | 11.3 | 0 | equivalent | `make pnr-tx` |
 | kpf_tx_marker | 975 | 125.5 | 731.7 | 36.6 | 1,133.2 | 19.1 | 0 | equivalent | `make pnr-tx` |
 | kpf_tx_csr | 14,177 | 2,015.8 | 146.3 | 56.8 | 505.7 | 15.6 | 0 | equivalent | `build/pnr/tx_csr/equivalence.done` |
-| kpf_tx_cfg_sync | 5,134 | 621.7 | 1,220.4 | 22.8 | 1,373.5 | 10.5 | 0 | equivalent | `make pnr-tx` |
-| kpf_reset_sync | 11 | 1.4 | 1,309.7 | 16.2 | 1,412.9 | 11.3 | 0 | equivalent | `make pnr-tx` |
+| kpf_tx_cfg_sync | 5,120 | 624.8 | 1,238.0 | 21.3 | 1,374.7 | 7.6 | 0 | equivalent | `build/pnr/tx_cfg_sync/equivalence.done` |
+| kpf_reset_sync | 12 | 1.7 | 1,309.6 | 15.0 | 1,412.3 | 8.8 | 0 | equivalent | `build/pnr/reset_sync/equivalence.done` |
 
 ### Decoder
 
@@ -352,16 +363,16 @@ is in ps.
 |---|---|---|---|
 | Latency, last input beat to first output beat | at most 256 cycles, the bound of the interface specification | 201 to 224 edges for every block of the rate and burst tests, and 202 for every block at full rate | `make test` (test_pcd_rate, test_pcd_burst) |
 | Sustained rate, input valid in every cycle | one block per 64 cycles | 200 blocks over 12,796 cycles at the output (63.98 cycles per block), and 63.96 to 64.04 over the 200 blocks that follow each burst | `make test` (test_pcd_rate, test_pcd_burst) |
-| Blocks lost, repeated or out of order | none | none, with every output field, `irq_o` and every APB completion compared with the model at every edge: 33 top-level tests passed, none failed (32 tests and the run from random start values) | `make test` (test_pcd_* modules) |
+| Blocks lost, repeated or out of order | none | none, with every output field, `irq_o` and every APB completion compared with the model at every edge: 35 top-level tests passed, none failed (34 tests and the run from random start values) | `make test` (test_pcd_* modules) |
 | SISO lines against the model's line decoder | every line | 8 of 8 tests passed at r = 7 and 8 of 8 at r = 5 | `make test` (pcd_siso_r7, pcd_siso_r5) |
 | Coding performance at an output BER of 1e-4, BPSK over AWGN | the bit-exact model within 0.5 dB of a floating-point Chase-Pyndiah decoder of the same code, p and iterations | model 4.23 dB Eb/N0 (input BER 1.55e-2), floating point 4.03 dB (1.74e-2), 0.19 dB apart | `make perf` |
-| Cells, registers (full size, r = 7, slow corner) | registers about 800,000 in the plan, no limit | 3,268,648 cells, 769,268 registers (0.96 of the plan): arrays 442,368, input buffers 131,086, SISOs 163,008, output 32,348, registers and schedule 452, synchronizers 6 | `make synth-pcd` |
-| Setup slack at 450 MHz (2222 ps), full size | at least 0 in every unit, ideal clock and layout estimate | +310.7 ps ideal clock (csr) and +4.8 ps layout estimate (a SISO, alpha to the R' magnitude), every unit +310.7 ps or more on the ideal clock and +4.8 ps or more on the estimate | `make synth-pcd` |
+| Cells, registers (full size, r = 7, slow corner) | registers about 800,000 in the plan, no limit | 3,266,003 cells, 769,270 registers (0.96 of the plan): arrays 442,368, input buffers 131,086, SISOs 163,008, output 32,348, registers and schedule 452, synchronizers 8 | `make synth-pcd` |
+| Setup slack at 450 MHz (2222 ps), full size | at least 0 in every unit, ideal clock and layout estimate | +295.0 ps ideal clock (csr, the data path reset synchronizer through its block flag to a counter) and +8.7 ps layout estimate (the schedule's tag register), every unit +295.0 ps or more on the ideal clock and +8.7 ps or more on the estimate, the SISOs +25.0 ps or more | `make synth-pcd` |
 | Layout at r = 5, every unit at WC and BC | every net routed, no router DRC, no negative setup or hold slack, each routed netlist equal to its RTL | 7 of 7 units passed (pcd_csr, pcd_sched, pcd_siso, pcd_out, pcd_in, pcd_array, reset_sync), least setup slack 245.3 ps (pcd_array, WC), least hold slack 4.4 ps (pcd_siso, BC) | `make pnr-pcd` |
 | Proofs at r = 3 (arrays also at r = 5) | codewords, array transposition, start order and wait, window ownership, output order, each also an assertion in simulation | 12 tasks passed, none bounded: k-induction at depth 2 with its induction step, or abc pdr, and 4 covers reached (doc/test_plan.rst, Decoder proofs) | `make formal` |
-| Line and branch coverage | 90% of the decoder's RTL | 100% of lines (923/923) and of branches (1877/1877) after 4 exclusions of 23 points, each with its reason in dv/coverage/pcd_exclusions.txt, over 48 tests under Verilator | `make coverage coverage-check` |
+| Line and branch coverage | 90% of the decoder's RTL | 100% of lines (928/928) and of branches (1879/1879) after 4 exclusions of 23 points, each with its reason in dv/coverage/pcd_exclusions.txt, over 50 tests under Verilator | `make coverage coverage-check` |
 | Cover points of the test plan | every bin hit or excluded with its reason | 32 of 32 bins hit, 7 excluded (more than 10 valid candidates, a line without a competitor) | `make coverage coverage-check` |
-| Gate level at r = 5, synthesized netlist | one top-level test and the reset check from unknown state pass | test_pcd_corners.SingleAndDoubleErrors and test_pcd_reset_x passed on the netlist of 234,013 cells, and on the RTL before its interrupt registers moved into kpf_csr_irq; at full size the netlist would need about 33 GB (doc/gate_level.rst) | `make gate-pcd`, `make gate-pcd-rtl` |
+| Gate level at r = 5, synthesized netlist | one top-level test and the reset check from unknown state pass | test_pcd_corners.SingleAndDoubleErrors and test_pcd_reset_x passed on the netlist of this RTL (234,410 cells), and on the RTL before its interrupt registers moved into kpf_csr_irq; at full size the netlist would need about 33 GB (doc/gate_level.rst) | `make gate-pcd`, `make gate-pcd-rtl` |
 | Mutants | every one killed or proven equivalent, at most two waived | 30 rows (M62 to M91): 29 killed, one of them (M86) by another existing test named in the table, M73 proven equivalent by `mutants/prove.py M73`, none waived | `make mutants` |
 
 ### Demapper
@@ -372,17 +383,72 @@ is in ps.
 | Latency, block to word and OH block to JC event | fixed, at most 8 cycles | 6 edges on every one of 35,452 full-load words, and every JC event 7 edges after its OH block, compared at every edge | `make test` (test_odm_full_load, every test_odm_* module) |
 | Bring-up | every channel with good JCs delivers from the second multiframe start after its group's first block, at most 32 frames | the first RUN multiframe starts 16 frames after the first block for a start at t = 0 and 32 - t frames for t = 1 to 15 (at most 31), with channels of 1, 3, 8, 16 and 36 slots | `make test` (test_odm_bringup) |
 | Reconfiguration | a commit leaves every channel of the other groups and every unchanged channel of the same group bit-exact | channels added, removed, resized and moved between groups of different m, every other channel compared word for word throughout | `make test` (test_odm_reconfig) |
-| Top-level tests against the model | every word, event, APB completion and `irq_o` at every edge | 19 tests in 10 modules and the run from random start values, the 12 tests of the channel table testbench, and 3 tests of the receiver driving the demapper, all passed in the `make test` of `.ci/run` (35 passed, none failed) (doc/test_plan.rst, ODU demapper) | `make test` (test_odm_*, odm_gmp, rx_odm) |
-| Cells, registers (full size, slow corner) | registers about 20,000 in the plan, no limit | 143,262 cells, 35,432 registers (1.77 times the plan): channel table 10,441, slot overhead 6,233, maps 6,104, output lanes 5,056, frame 4,912, registers 2,680 | `make synth-odm` |
-| Setup slack at 450 MHz (2222 ps), full size | at least 0 in every unit, ideal clock and layout estimate | +154.0 ps ideal clock and +36.6 ps layout estimate, both from pwdata_i to pslverr_o, every unit +321.2 ps or more on the ideal clock | `make synth-odm` |
+| Top-level tests against the model | every word, event, APB completion and `irq_o` at every edge | 24 tests in 10 modules and the run from random start values, the 12 tests of the channel table testbench, and 3 tests of the receiver driving the demapper, all passed in the `make test` of `.ci/run` (40 passed, none failed) (doc/test_plan.rst, ODU demapper) | `make test` (test_odm_*, odm_gmp, rx_odm) |
+| Cells, registers (full size, slow corner) | registers about 20,000 in the plan, no limit | 145,611 cells, 35,422 registers (1.77 times the plan): channel table 10,441, slot overhead 6,237, maps 6,088, output lanes 5,056, frame 4,912, registers 2,680 | `make synth-odm` |
+| Setup slack at 450 MHz (2222 ps), full size | at least 0 in every unit, ideal clock and layout estimate | +69.1 ps ideal clock and +35.0 ps layout estimate, both from pwdata_i to pslverr_o, every unit +280.4 ps or more on the ideal clock | `make synth-odm` |
 | Layout, every unit at full size, WC and BC | every net routed, no router DRC, no negative setup or hold slack, each routed netlist equal to its RTL | 7 of 7 units passed (doc/layout.rst), least setup slack 38.0 ps (kpf_odm_csr, WC), least hold slack 5.4 ps (kpf_odm_gmp, BC) | `make pnr-odm` |
-| Gate level, full-size synthesized netlist | one top-level test and the reset check from unknown state | test_odm_full_load.FullLoadEveryCycle (8,645 cycles, 15,569 words and 162 JC events, every word at 6 edges) and test_odm_reset_x passed on the full-size netlist of the release RTL and on the RTL (doc/gate_level.rst) | `make gate-odm`, `make gate-odm-rtl` |
+| Gate level, full-size synthesized netlist | one top-level test and the reset check from unknown state | test_odm_full_load.FullLoadEveryCycle (8,645 cycles, 15,569 words and 162 JC events, every word at 6 edges) and test_odm_reset_x passed on the full-size netlist of this RTL (145,611 cells), and on the release RTL (doc/gate_level.rst) | `make gate-odm`, `make gate-odm-rtl` |
 | Proofs at small sizes | accumulator balance, no word outside RUN or for a squelched channel, one map per multiframe and one group per channel, words in order at the fixed latency | accumulator, squelch and word order proven by k-induction, maps proven under an assumption that stands for the register block's refusal rule and checked without it by a bounded proof of depth 30 (doc/test_plan.rst, Demapper proofs) | `make formal` |
-| Line and branch coverage | 90% of the demapper's RTL | 99.5% of lines (1098/1103) and 99.7% of branches (884/887) after 3 exclusions of 36 points, each with its reason in dv/coverage/odm_exclusions.txt, from the Verilator runs of `.ci/run` on the release RTL | `make coverage coverage-check` |
+| Line and branch coverage | 90% of the demapper's RTL | 99.6% of lines (1115/1120) and 99.7% of branches (893/896) after 3 exclusions of 36 points, each with its reason in dv/coverage/odm_exclusions.txt, from the Verilator runs of `.ci/run` on this RTL | `make coverage coverage-check` |
 | Cover points of the test plan | every bin hit or excluded with its reason | 71 of 71 bins hit, none excluded | `make coverage coverage-check` |
 | Mutants | every one killed or proven equivalent, at most two waived in the table | 30 rows (M93 to M122): 28 killed, two of them by another test named in the table, M107 and M115 proven equivalent by `mutants/prove.py`, none waived | `make mutants` |
 
 ## Release
+
+After the four releases, three faults were mended in RTL that had been laid
+out. The VERSION registers did not change.
+
+- The reset synchronizer decoded its block flag from the flop that samples
+  the asynchronous reset input, so the flag could be undecided for a cycle.
+  It now has four flops, takes the flag from the second to the fourth and
+  the internal reset from the third, and every reset edge of the four
+  blocks is one edge later than before (the Resets sections of the four
+  interface specifications). No timing exception was added for the flag.
+- After a short register reset the demapper compared the accepted TSO of
+  every slot with the emptied active map before the disable had cleared the
+  TSO persistence, and raised MSIM. The slot overhead now holds its copy of
+  the active map for two edges after the register reset.
+- Both framers' data path copies of the slice configuration cleared KIND,
+  NPHY, BASE, M and GROUP together with EN. In the last running cycle of a
+  stopping group the transmitter then compared each slice with its own lane
+  0 and missed a ready mismatch between the slices of a PHY. Both copies now
+  keep a slice's fields from its last enable.
+
+Two simulation checks were mended with them. The interrupt block's
+a_event_sets expected an event at the edge that removes the register reset
+to set its bit, and the demapper's idle-lane checks began one edge before
+its data path reset asserts. The interface specifications also close some
+gaps: the receiver's register lag bound, drain edges and unused write bits,
+the first APB transfer after a register reset, and several rules of the
+demapper's and the decoder's registers.
+
+We ran these on that RTL:
+
+- `.ci/run` on a clean clone with an empty HOME on 8 cores: lint with the
+  format check, `make test` (600 passed, none failed, none listed as known:
+  156 of the receiver, 65 of the transmitter with the loopback, 51 of the
+  decoder, 40 of the demapper and 288 model tests), elaboration of the four
+  tops, `make formal` (all 45 proofs passed), `make coverage coverage-check`
+  (every block passed, figures in the tables above) and `make mutants`
+  (120 rows, 115 killed, M42 waived, and M19, M73, M107 and M115 surviving
+  with the equivalence verdicts of the table, whose proofs were not run
+  again because their units did not change).
+- `make synth`, `make synth-tx`, `make synth-pcd` and `make synth-odm`: the
+  figures of the tables above, every unit with positive slack on the ideal
+  clock and the layout estimate.
+- The layouts of the changed units alone, each routed without DRC or
+  negative slack at WC and BC and proved equal to its RTL: kpf_reset_sync,
+  kpf_cfg_sync, kpf_tx_cfg_sync, kpf_tx_timer and kpf_odm_jc
+  (doc/layout.rst). No ECO was used.
+- `make gate`, `make gate-tx`, `make gate-pcd` and `make gate-odm`: both
+  checks passed on each netlist of this RTL (doc/gate_level.rst).
+- The reset checks from unknown state of all four blocks on the RTL, through
+  their `gate-*-rtl` targets.
+
+We did not run the whole `make pnr`, `make pnr-tx`, `make pnr-pcd` or
+`make pnr-odm` again, the `gate-*-rtl` targets as a whole, the top-level
+modules at another SEED, or `.ci/run` on two cores. The per-file coverage
+tables of doc/test_plan.rst are from earlier runs.
 
 This is release 1.0 of kpf_odu_demapper. Every feature of its plan is in the
 RTL and wired, no test is listed as a known failure, and the VERSION register
@@ -548,6 +614,13 @@ or run more than one seed in CI. The known issues below list what remains.
 
 Demapper:
 
+- An OH block taken at the edge `L` of a register reset that makes a new TSO
+  accepted is compared, for MSIM, with the active map from before the reset,
+  because the slot overhead holds its copy of the map for two edges. The
+  model compares it with the emptied map. The two differ only when the new
+  TSO equals the old entry or is unassigned over an assigned one. No test
+  reaches this case, and the specification does not say whether that MSIM
+  change is one of the events that blocks taken from `L` on do not leave.
 - It has 35,432 registers against the plan's 20,000, mostly the delay
   registers that give every status change its exact edge (the channel table
   keeps three stages of 16 bits per channel) and the pipeline of 8 lanes of
@@ -571,12 +644,12 @@ Decoder:
 
 - The decoder is laid out only at r = 5, unit by unit, because one array at
   r = 7 is about 628,000 cells. At full size it is synthesized and timed
-  whole, where the least margin is +4.8 ps on the layout estimate, from a
-  SISO's alpha register through the scaling of W to the magnitude of R'.
-  The same RTL less the VERSION value and the simulation checks gave +14.1 ps
-  on that path, because synthesis trades spare time for area differently
-  from run to run. The full-size arrays and SISOs were never placed, so that
-  margin is an estimate only.
+  whole, where the least margin is +8.7 ps on the layout estimate, in the
+  schedule's tag register, and +25.0 ps from a SISO's alpha register
+  through the scaling of W to the magnitude of R'. Earlier runs of nearly
+  the same RTL gave +4.8 and +14.1 ps on the SISO path, because synthesis
+  trades spare time for area differently from run to run. The full-size
+  arrays and SISOs were never placed, so these margins are estimates only.
 - The gate-level runs use the synthesized netlist at r = 5 and zero delay.
   At full size the netlist would need about 33 GB and its reset check 2 to 3
   hours (doc/gate_level.rst).
@@ -601,7 +674,8 @@ Decoder:
 - The SystemVerilog cover points in the RTL are not counted by the
   simulator. The decoder's cover points are sampled from the models that run
   in lock step beside the design instead.
-- CI misses both of its time targets. On two cores `.ci/run` took 104 min 53 s,
+- CI misses both of its time targets, as measured on the version before the
+  reset and slice configuration repairs. On two cores `.ci/run` took 104 min 53 s,
   about 97 without a stall of the job slots since fixed, against the target
   of 90 minutes (inside CI's limit of 120), and on six
   cores 33 min 55 s against the half hour aimed at on eight (see Running).
@@ -634,10 +708,11 @@ Transmitter:
 - The loopback tests drive one ready for all lanes of a PHY. What a PMA
   receives when the readies of a PHY differ is not defined, so that case is
   tested against the model only.
-- The transmitter's setup margins are thin on the APB path: +5.0 ps on the
+- The transmitter's setup margins are thin on the APB path: +48.6 ps on the
   layout estimate of `make synth-tx` from pwdata_i to pslverr_o, through the
-  group configuration check shared with the receiver, and +146.3 ps at WC in
-  the kpf_tx_csr layout. Synthesis trades spare time for area, so these margins
+  group configuration check shared with the receiver (+5.0 ps in an earlier
+  run of nearly the same RTL), and +146.3 ps at WC in the kpf_tx_csr
+  layout. Synthesis trades spare time for area, so these margins
   move from run to run. About a third of the cells of the kpf_tx_lane_mux
   layout (7,846 of 21,588) are hold buffers on its registered inputs, for the
   same reason as in kpf_dec_port.
@@ -670,10 +745,10 @@ Receiver:
   buffers on its registered inputs, because the minimum input delay of the
   SDC is taken from the clock edge at the port. A chip-level budget for the
   decoder interface is needed.
-- The layout estimate of `make synth` keeps only +6.2 ps from paddr_i to
+- The layout estimate of `make synth` keeps only +21.2 ps from paddr_i to
   pslverr_o. The refusal of a write is decoded from its address and data in
   the access cycle, between 660 ps of input and of output delay, and
-  synthesis gave this path between +3.1 and +18.4 ps in runs that differed
+  synthesis gave this path between +3.1 and +21.2 ps in runs that differed
   only elsewhere in the RTL. Registering the refusal would move it to the
   first access cycle, where a configuration that is still draining can give
   a different answer. In the unit layouts the worst setup slack is +58.8 ps
@@ -695,3 +770,27 @@ Receiver:
 - The instance skew tests and some corner tests measure no latency.
 - test_inst_skew runs 38 tests and takes 7 to 12 minutes, the longest module
   of `make test`.
+- The interface specification says that the map is committed and the PHYs
+  armed within 8 cycles of the cycle in which the last lane to lock presents
+  the last word of its locking marker. Reading the RTL and a probe
+  simulation show the armed bits of GRP_STATUS rising 14 edges after that
+  cycle in a first bring-up and 9 after a relock with the map unchanged,
+  because a PHY arms four cycles after the commit, and one more after a new
+  commit. When `lane_valid_i` drops right after a locking marker that starts
+  at bit 0 of a word, the commit itself also comes later than the window.
+  Neither the specification nor the RTL was changed for it, and no test
+  places an arming at that edge.
+- The specification gives the map error no edge of its own. The RTL raises
+  it at the edge at which a commit would take place, and its interrupt bit
+  one edge later.
+- Since the configuration copy keeps a slice's fields from its last enable,
+  a lane skew or alignment alarm in the cycle after a disable or a register
+  reset counts for the stopping group, where it counted for group 0 before.
+  This was found by reading the RTL, and no test reaches that cycle.
+- `make gate-rtl` and the other blocks' `gate-*-rtl` targets read `rtl/`
+  whatever `RTL_DIR` names.
+- No receiver test checks at the ports that lane and decoder words are taken
+  from the fourth edge at which `rst_ni` is sampled high, and none of the four
+  specifications gives the edge at which an APB transfer that waited through
+  a register reset completes, so the tests only check that it completes
+  after the release.
