@@ -513,7 +513,7 @@ $(BUILD)/gate/netlist/sources.f: $(GATE_NETLIST) FORCE
 $(BUILD)/gate/rtl/sources.f: $(RTL_LIST) FORCE
 	@mkdir -p $(@D)
 	@printf '%s\n' $(GATE_MODELS) > $@
-	@cat $(RTL_LIST) >> $@
+	@sed 's|^rtl/|$(RTL_DIR)/|' $(RTL_LIST) >> $@
 
 # Only the bring-up at m = 4 runs from its module.
 $(BUILD)/gate/%/test_bringup_100g/results.xml: export COCOTB_TEST_FILTER = ^test_bringup_100g\.BringupM4$$
@@ -562,7 +562,8 @@ $(BUILD)/gate-tx/netlist/%/results.xml: $(BUILD)/gate-tx/netlist/sources.f FORCE
 	@$(call run_cocotb,$<,$(TX_TOP),$*,$(@D),$(GATE_PATH_$*),gate-tx/)
 
 $(BUILD)/gate-tx/rtl/%/results.xml: $(TX_LIST) FORCE
-	@$(call run_cocotb,$<,$(TX_TOP),$*,$(@D),$(GATE_PATH_$*),gate-tx-rtl/,$(INCLUDE_DIRS))
+	@$(call write_sim_list,$(TX_LIST),$(@D))
+	@$(call run_cocotb,$(call sim_list,$(TX_LIST),$(@D)),$(TX_TOP),$*,$(@D),$(GATE_PATH_$*),gate-tx-rtl/,$(INCLUDE_DIRS))
 
 # DECODER
 # The decoder is synthesized and simulated at r = 5, because at full size
@@ -604,7 +605,8 @@ $(BUILD)/gate-pcd/netlist/%/results.xml: $(BUILD)/gate-pcd/netlist/sources.f FOR
 	@$(call run_cocotb,$<,$(PCD_TOP),$*,$(@D),$(GATE_PATH_$*),gate-pcd/)
 
 $(BUILD)/gate-pcd/rtl/%/results.xml: $(PCD_LIST) FORCE
-	@$(call run_cocotb,$<,$(PCD_TOP),$*,$(@D),$(GATE_PATH_$*),gate-pcd-rtl/,$(INCLUDE_DIRS))
+	@$(call write_sim_list,$(PCD_LIST),$(@D))
+	@$(call run_cocotb,$(call sim_list,$(PCD_LIST),$(@D)),$(PCD_TOP),$*,$(@D),$(GATE_PATH_$*),gate-pcd-rtl/,$(INCLUDE_DIRS))
 
 # DEMAPPER
 # The demapper's netlist of make synth-odm, at full size, runs one top-level
@@ -642,7 +644,8 @@ $(BUILD)/gate-odm/netlist/%/results.xml: $(BUILD)/gate-odm/netlist/sources.f FOR
 	@$(call run_cocotb,$<,$(ODM_TOP),$*,$(@D),$(GATE_PATH_$*),gate-odm/)
 
 $(BUILD)/gate-odm/rtl/%/results.xml: $(ODM_LIST) FORCE
-	@$(call run_cocotb,$<,$(ODM_TOP),$*,$(@D),$(GATE_PATH_$*),gate-odm-rtl/,$(INCLUDE_DIRS))
+	@$(call write_sim_list,$(ODM_LIST),$(@D))
+	@$(call run_cocotb,$(call sim_list,$(ODM_LIST),$(@D)),$(ODM_TOP),$*,$(@D),$(GATE_PATH_$*),gate-odm-rtl/,$(INCLUDE_DIRS))
 
 # CODING PERFORMANCE
 # The decoder's bit-exact model against its floating-point reference, on the
