@@ -372,7 +372,7 @@ row is from before that change. Slack is in ps.
 | Proofs at r = 3 (arrays also at r = 5) | codewords, array transposition, start order and wait, window ownership, output order, each also an assertion in simulation | 12 tasks passed, none bounded: k-induction at depth 2 with its induction step, or abc pdr, and 4 covers reached (doc/test_plan.rst, Decoder proofs) | `make formal` |
 | Line and branch coverage | 90% of the decoder's RTL | 100% of lines (928/928) and of branches (1879/1879) after 4 exclusions of 23 points, each with its reason in dv/coverage/pcd_exclusions.txt, over 50 tests under Verilator | `make coverage coverage-check` |
 | Cover points of the test plan | every bin hit or excluded with its reason | 32 of 32 bins hit, 7 excluded (more than 10 valid candidates, a line without a competitor) | `make coverage coverage-check` |
-| Gate level at r = 5, synthesized netlist | one top-level test and the reset check from unknown state pass | test_pcd_corners.SingleAndDoubleErrors and test_pcd_reset_x passed on the netlist of this RTL (234,410 cells), and on the RTL before its interrupt registers moved into kpf_csr_irq; at full size the netlist would need about 33 GB (doc/gate_level.rst) | `make gate-pcd`, `make gate-pcd-rtl` |
+| Gate level at r = 5, synthesized netlist | one top-level test and the reset check from unknown state pass | test_pcd_corners.SingleAndDoubleErrors and test_pcd_reset_x passed on the netlist of this RTL (234,410 cells) and on the RTL; at full size the netlist would need about 33 GB (doc/gate_level.rst) | `make gate-pcd`, `make gate-pcd-rtl` |
 | Mutants | every one killed or proven equivalent, at most two waived | 30 rows (M62 to M91): 29 killed, one of them (M86) by another existing test named in the table, M73 proven equivalent by `mutants/prove.py M73`, none waived | `make mutants` |
 
 ### Demapper
@@ -387,7 +387,7 @@ row is from before that change. Slack is in ps.
 | Cells, registers (full size, slow corner) | registers about 20,000 in the plan, no limit | 145,611 cells, 35,422 registers (1.77 times the plan): channel table 10,441, slot overhead 6,237, maps 6,088, output lanes 5,056, frame 4,912, registers 2,680 | `make synth-odm` |
 | Setup slack at 450 MHz (2222 ps), full size | at least 0 in every unit, ideal clock and layout estimate | +69.1 ps ideal clock and +35.0 ps layout estimate, both from pwdata_i to pslverr_o, every unit +280.4 ps or more on the ideal clock | `make synth-odm` |
 | Layout, every unit at full size, WC and BC | every net routed, no router DRC, no negative setup or hold slack, each routed netlist equal to its RTL | 7 of 7 units passed (doc/layout.rst), least setup slack 38.0 ps (kpf_odm_csr, WC), least hold slack 5.4 ps (kpf_odm_gmp, BC) | `make pnr-odm` |
-| Gate level, full-size synthesized netlist | one top-level test and the reset check from unknown state | test_odm_full_load.FullLoadEveryCycle (8,645 cycles, 15,569 words and 162 JC events, every word at 6 edges) and test_odm_reset_x passed on the full-size netlist of this RTL (145,611 cells), and on the release RTL (doc/gate_level.rst) | `make gate-odm`, `make gate-odm-rtl` |
+| Gate level, full-size synthesized netlist | one top-level test and the reset check from unknown state | test_odm_full_load.FullLoadEveryCycle (8,645 cycles, 15,569 words and 162 JC events, every word at 6 edges) and test_odm_reset_x passed on the full-size netlist of this RTL (145,611 cells) and on the RTL (doc/gate_level.rst) | `make gate-odm`, `make gate-odm-rtl` |
 | Proofs at small sizes | accumulator balance, no word outside RUN or for a squelched channel, one map per multiframe and one group per channel, words in order at the fixed latency | accumulator, squelch and word order proven by k-induction, maps proven under an assumption that stands for the register block's refusal rule and checked without it by a bounded proof of depth 30 (doc/test_plan.rst, Demapper proofs) | `make formal` |
 | Line and branch coverage | 90% of the demapper's RTL | 99.6% of lines (1115/1120) and 99.7% of branches (893/896) after 3 exclusions of 36 points, each with its reason in dv/coverage/odm_exclusions.txt, from the Verilator runs of `.ci/run` on this RTL | `make coverage coverage-check` |
 | Cover points of the test plan | every bin hit or excluded with its reason | 71 of 71 bins hit, none excluded | `make coverage coverage-check` |
@@ -441,13 +441,13 @@ We ran these on that RTL:
   kpf_cfg_sync, kpf_tx_cfg_sync, kpf_tx_timer and kpf_odm_jc
   (doc/layout.rst). No ECO was used.
 - `make gate`, `make gate-tx`, `make gate-pcd` and `make gate-odm`: both
-  checks passed on each netlist of this RTL (doc/gate_level.rst).
-- The reset checks from unknown state of all four blocks on the RTL, through
-  their `gate-*-rtl` targets.
+  checks passed on each netlist of this RTL, and `make gate-rtl`,
+  `make gate-tx-rtl`, `make gate-pcd-rtl` and `make gate-odm-rtl` gave the
+  same figures on the RTL (doc/gate_level.rst).
 
 We did not run the whole `make pnr`, `make pnr-tx`, `make pnr-pcd` or
-`make pnr-odm` again, the `gate-*-rtl` targets as a whole, the top-level
-modules at another SEED, or `.ci/run` on two cores. The per-file coverage
+`make pnr-odm` again, the top-level modules at another SEED, or `.ci/run`
+on two cores. The per-file coverage
 tables of doc/test_plan.rst are from earlier runs.
 
 This is release 1.0 of kpf_odu_demapper. Every feature of its plan is in the
@@ -787,8 +787,6 @@ Receiver:
   a lane skew or alignment alarm in the cycle after a disable or a register
   reset counts for the stopping group, where it counted for group 0 before.
   This was found by reading the RTL, and no test reaches that cycle.
-- `make gate-rtl` and the other blocks' `gate-*-rtl` targets read `rtl/`
-  whatever `RTL_DIR` names.
 - No receiver test checks at the ports that lane and decoder words are taken
   from the fourth edge at which `rst_ni` is sampled high, and none of the four
   specifications gives the edge at which an APB transfer that waited through
