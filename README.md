@@ -226,10 +226,12 @@ the run would have taken about 97 minutes, and the fixed version was not
 timed on two cores.
 
 The present version, with 16 more top-level tests and the reset and slice
-configuration repairs, ran `.ci/run` once on a clean clone with an empty
-HOME on all 8 cores of an 8-core machine, while the gate-level runs of
-`make gate` and `make gate-odm` held four more. It passed every step in
-42 min 32 s of wall time. It was not timed on two or six cores.
+configuration repairs, ran `.ci/run` on a clean clone with an empty HOME on
+all 8 cores of an 8-core machine. It passed every step in 27 min 17 s of
+wall time with the machine otherwise idle, and in 42 min 32 s on the commit
+before its last Makefile change, while the gate-level runs of `make gate`
+and `make gate-odm` held four more cores. It was not timed on two or six
+cores.
 
 | Cores | Wall time | Processor time |
 |---|---|---|
@@ -424,7 +426,7 @@ demapper's and the decoder's registers.
 
 We ran these on that RTL:
 
-- `.ci/run` on a clean clone with an empty HOME on 8 cores: lint with the
+- `.ci/run` on clean clones with an empty HOME on 8 cores, twice: lint with the
   format check, `make test` (600 passed, none failed, none listed as known:
   156 of the receiver, 65 of the transmitter with the loopback, 51 of the
   decoder, 40 of the demapper and 288 model tests), elaboration of the four
@@ -447,8 +449,8 @@ We ran these on that RTL:
 
 We did not run the whole `make pnr`, `make pnr-tx`, `make pnr-pcd` or
 `make pnr-odm` again, the top-level modules at another SEED, or `.ci/run`
-on two cores. The per-file coverage
-tables of doc/test_plan.rst are from earlier runs.
+on two cores. The per-file coverage tables of doc/test_plan.rst are from
+earlier runs.
 
 This is release 1.0 of kpf_odu_demapper. Every feature of its plan is in the
 RTL and wired, no test is listed as a known failure, and the VERSION register
