@@ -426,8 +426,8 @@ demapper's and the decoder's registers.
 
 We ran these on that RTL:
 
-- `.ci/run` on clean clones with an empty HOME on 8 cores, twice: lint with the
-  format check, `make test` (600 passed, none failed, none listed as known:
+- `.ci/run` on clean clones with an empty HOME on 8 cores, twice: lint with
+  the format check, `make test` (600 passed, none failed, none listed as known:
   156 of the receiver, 65 of the transmitter with the loopback, 51 of the
   decoder, 40 of the demapper and 288 model tests), elaboration of the four
   tops, `make formal` (all 45 proofs passed), `make coverage coverage-check`
