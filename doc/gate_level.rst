@@ -478,7 +478,7 @@ Demapper
 --------
 
 The synthesized full-size demapper (``build/synth-odm/kpf_odu_demapper.v``
-from ``make synth-odm``, 143,262 cells with 35,432 registers and no RAM
+from ``make synth-odm``, 145,611 cells with 35,422 registers and no RAM
 macro) is simulated like the framers' netlists, at zero delay in four states
 with the cell models of the platform and their specify blocks off.
 ``make gate-odm`` synthesizes first when the netlist is missing or older than

@@ -488,7 +488,7 @@ The demapper is laid out unit by unit like the other blocks, from the same
 A unit named ``odm_*`` is synthesized from ``rtl/kpf_odu_demapper.f``, and
 kpf_reset_sync is the shared ``reset_sync``.
 
-The whole demapper is 143,262 cells at full size (``make synth-odm``), far
+The whole demapper is 145,611 cells at full size (``make synth-odm``), far
 over 40,000, so it is laid out unit by unit. Every unit fits at full size,
 with 8 ports and 64 channels, and runs with its default parameters. The
 channel table kpf_odm_gmp is the largest unit at 43,006 cells. That is a

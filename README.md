@@ -623,7 +623,7 @@ Demapper:
   TSO equals the old entry or is unassigned over an assigned one. No test
   reaches this case, and the specification does not say whether that MSIM
   change is one of the events that blocks taken from `L` on do not leave.
-- It has 35,432 registers against the plan's 20,000, mostly the delay
+- It has 35,422 registers against the plan's 20,000, mostly the delay
   registers that give every status change its exact edge (the channel table
   keeps three stages of 16 bits per channel) and the pipeline of 8 lanes of
   257 bits. The plan's figure is no limit.
