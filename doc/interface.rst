@@ -242,10 +242,17 @@ of the group.
 
 A PHY arms when its group's map is committed and all its lanes are locked. The
 target count is two above the newest count seen on any of its lanes at that
-time. The map is committed and the PHYs armed within 8 cycles of the cycle in
-which the last lane to lock presents the last word of its locking marker. A
-marker presented 2 or more cycles before that cycle counts as seen, and one
-presented more than 10 cycles after it does not. Each lane starts writing at its marker with the target count, and is
+time. Edges are counted here from the marker check that locks the last lane
+of the group to lock (see Registers), and they hold whatever ``lane_valid_i``
+does after that check. The map is committed at the fourth edge. A PHY whose
+lanes the commit sets up or moves arms at the eleventh edge, seven after the
+commit. A PHY whose lanes stay the same arms at the sixth edge, so two edges
+after a commit that only swaps lane numbers within the PHY. This also holds
+for a relock with the map unchanged, counted from the check that relocks the
+PHY's last lane, and a PHY torn down by a lane skew or alignment alarm arms
+again at the sixth edge after the alarm. A marker checked at or before the
+third edge before the arming edge counts as seen, and one checked later does
+not. Each lane starts writing at its marker with the target count, and is
 re-phased by whole symbols so that this marker sits at symbol 0 of its first
 written word. When every lane of the PHY has started, the PHY leaves one word
 per lane in each cycle in which all its lanes hold one. At every later marker

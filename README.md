@@ -215,23 +215,24 @@ cannot make these checks, and the simulator counts no line or branch
 coverage. The decoder's modules simulate the full-size top, with 200 blocks
 in each test of test_pcd_rate and test_pcd_burst.
 
-We measured CI by running `.ci/run` on two clean clones of this version at
-once on an 8-core machine, each with an empty HOME and restricted by taskset
+The present RTL and tests ran `.ci/run` on a clean clone with an empty HOME
+restricted by taskset to two cores of an 8-core machine. It passed every
+step in 40 min 36 s of wall time and 80 min of processor time (77 user, 3
+system), against the target of 90 minutes on two cores. On all 8 cores of
+the same kind of machine, otherwise idle, it passed in 27 min 17 s, against
+the half hour aimed at. The older figures below, of RTL and tests from
+before the reset and slice configuration repairs, took more than twice that
+processor time on another machine, and show how far the time can move with
+the machine.
+
+That earlier version was measured by running `.ci/run` on two clean clones
+at once on an 8-core machine, each with an empty HOME and restricted by taskset
 to cores of its own: one to two cores, the other to the six others. Both
 passed every step. The 2-core run stood still for about 8 of its minutes
 near the end, when its last mutant waited for a job slot that the mutant
 runner already held, until one more token was put into make's job server.
 That fault of tools/jobserver.py was fixed after the run. Without the stall
-the run would have taken about 97 minutes, and the fixed version was not
-timed on two cores.
-
-The present version, with 16 more top-level tests and the reset and slice
-configuration repairs, ran `.ci/run` on a clean clone with an empty HOME on
-all 8 cores of an 8-core machine. It passed every step in 27 min 17 s of
-wall time with the machine otherwise idle, and in 42 min 32 s on the commit
-before its last Makefile change, while the gate-level runs of `make gate`
-and `make gate-odm` held four more cores. It was not timed on two or six
-cores.
+the run would have taken about 97 minutes.
 
 | Cores | Wall time | Processor time |
 |---|---|---|
@@ -244,7 +245,7 @@ Verilator model builds about 20, the proofs about 25 and the mutant runs 20.
 On two cores the longest proof (kpf_lane_deskew_align_prove) took 400 s against
 the limit of 1,800 s that `FORMAL_TIMEOUT` gives every proof, and the
 longest module (test_pcd_burst) 460 s against the 3,600 s of
-`SIM_TIMEOUT`. This version was not timed on all 8 cores. The last 8-core
+`SIM_TIMEOUT`. That version was not timed on all 8 cores. The last 8-core
 run, of the version before the changes below, took 35 min 34 s and 276
 minutes of processor time.
 
@@ -448,8 +449,9 @@ We ran these on that RTL:
   same figures on the RTL (doc/gate_level.rst).
 
 We did not run the whole `make pnr`, `make pnr-tx`, `make pnr-pcd` or
-`make pnr-odm` again, the top-level modules at another SEED, or `.ci/run`
-on two cores. The per-file coverage tables of doc/test_plan.rst are from
+`make pnr-odm` again, or the top-level modules at another SEED. `.ci/run`
+on two cores passed on this RTL in 40 min 36 s (see Running). The per-file
+coverage tables of doc/test_plan.rst are from
 earlier runs.
 
 This is release 1.0 of kpf_odu_demapper. Every feature of its plan is in the
@@ -676,15 +678,6 @@ Decoder:
 - The SystemVerilog cover points in the RTL are not counted by the
   simulator. The decoder's cover points are sampled from the models that run
   in lock step beside the design instead.
-- CI misses both of its time targets, as measured on the version before the
-  reset and slice configuration repairs. On two cores `.ci/run` took 104 min 53 s,
-  about 97 without a stall of the job slots since fixed, against the target
-  of 90 minutes (inside CI's limit of 120), and on six
-  cores 33 min 55 s against the half hour aimed at on eight (see Running).
-  Nearly all of it is simulation on the simulator, where the full-size
-  decoder takes 20 to 30 ms a cycle, and the proofs. Every module still runs
-  on both simulators, because only the simulator checks unknown values and
-  only Verilator counts coverage.
 - STATUS.BUSY is compared with the register model in the register and reset
   tests only.
 - The AWGN points of test_pcd_awgn are picked at run time from a sweep of the
@@ -772,16 +765,6 @@ Receiver:
 - The instance skew tests and some corner tests measure no latency.
 - test_inst_skew runs 38 tests and takes 7 to 12 minutes, the longest module
   of `make test`.
-- The interface specification says that the map is committed and the PHYs
-  armed within 8 cycles of the cycle in which the last lane to lock presents
-  the last word of its locking marker. Reading the RTL and a probe
-  simulation show the armed bits of GRP_STATUS rising 14 edges after that
-  cycle in a first bring-up and 9 after a relock with the map unchanged,
-  because a PHY arms four cycles after the commit, and one more after a new
-  commit. When `lane_valid_i` drops right after a locking marker that starts
-  at bit 0 of a word, the commit itself also comes later than the window.
-  Neither the specification nor the RTL was changed for it, and no test
-  places an arming at that edge.
 - The specification gives the map error no edge of its own. The RTL raises
   it at the edge at which a commit would take place, and its interrupt bit
   one edge later.
