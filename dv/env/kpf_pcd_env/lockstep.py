@@ -6,8 +6,9 @@ from cocotb.triggers import FallingEdge, Timer
 
 from kpf_env.report import ErrorLog
 from kpf_env.signals import CLOCK_PERIOD_PS, read_packed, timebase
-from kpf_model.pcd_predict import NO_EVENTS, PcdOutput, PcdPredictor, ResetSync
+from kpf_model.pcd_predict import NO_EVENTS, PcdOutput, PcdPredictor
 from kpf_model.pcd_regs import IDLE_BUS, ApbInputs, PcdRegs, register_name
+from kpf_model.reset_sync import ResetSync
 
 from .stimulus import InputQueue
 

@@ -4,7 +4,7 @@ from typing import NamedTuple
 
 from .format import BLOCK_MASK, MFAS_FIELD, crc16, field, oh_crc
 from .odm_regs import SLOTS, OdmRegs
-from .pcd_predict import ResetSync
+from .reset_sync import ResetSync
 
 DISABLED, HUNT, ACQ, RUN = range(4)
 STATE_NAMES = ("DISABLED", "HUNT", "ACQ", "RUN")

@@ -5,6 +5,7 @@ from functools import lru_cache
 import numpy as np
 
 from .format import BLOCK_BITS, MARKER_BITS, int_to_bits, marker, oh_block, period_symbols
+from .reset_sync import ResetSync
 from .tx import GroupConfig
 
 # TIMING RULES
@@ -312,18 +313,8 @@ class TxFramerModel:
         self.status_ring = deque(maxlen=REGISTER_LAG + 1)
 
         # resets, both held low from power-on
-        self.rst_sampled = 0             # first synchronizer flop of each input
-        self.preset_sampled = 0
-        self.rst_low = True
-        self.preset_low = True
-        self.rst_flag = True
-        self.preset_flag = True
-        self.rst_high_edges = 0
-        self.preset_high_edges = 0
-        self.rst_internal = True
-        self.preset_internal = True
-        self.rst_assert_due = False
-        self.preset_assert_due = False
+        self.rst = ResetSync()
+        self.preset = ResetSync()
         self.w1c_now = 0
         self.apb = None
         self.apb_results = []
@@ -502,9 +493,10 @@ class TxFramerModel:
         if self.record:
             self.events.append((edge, COUNTERS[counter // 8], index))
 
-    def counts_events(self, rst_n, preset_n):
+    def counts_events(self):
         # none from the first low sample until the block flag clears
-        return not (self.rst_flag or self.preset_flag or not rst_n or not preset_n)
+        rst, preset = self.rst, self.preset
+        return not (rst.flag or preset.flag or not rst.sampled or not preset.sampled)
 
     def run_edge(self, run, edge, lane_ready):
         group = run.cfg.index
@@ -584,16 +576,9 @@ class TxFramerModel:
         is low. Returns the APB transfer completed at this edge, if any.
         """
         t = self.cycle
-
-        # Neither the flag nor the internal reset is decoded from the flop
-        # that samples a reset input, so the reset rules below see each input
-        # one edge late.
-        rst_n, self.rst_sampled = self.rst_sampled, rst_n
-        preset_n, self.preset_sampled = self.preset_sampled, preset_n
-
         self.edge_events = [0] * COUNTER_COUNT
         self.edge_irq = 0
-        self.counting = self.counts_events(rst_n, preset_n)
+        self.counting = self.counts_events()
         self.pending_refill = []
         ready = self.ready
         self.irq_enable_before = self.irq_enable
@@ -602,7 +587,7 @@ class TxFramerModel:
 
         # data path
         for edge, group, action, cfg in [item for item in self.pending_runs if item[0] == t]:
-            if action == "start" and not self.rst_internal:
+            if action == "start" and not self.rst.internal:
                 if self.runs[group] is None:
                     self.start_run(group, cfg, t)
             elif action == "stop" and self.runs[group] is not None:
@@ -651,60 +636,34 @@ class TxFramerModel:
 
     # RESETS
     def reset_edge(self, t, rst_n, preset_n):
-        # An internal reset asserts at the edge after the first low sample,
-        # whatever the input does at that edge.
-        if self.rst_assert_due:
-            self.rst_assert_due = False
-            self.rst_internal = True
+        rst_change = self.rst.edge(rst_n)
+        preset_change = self.preset.edge(preset_n)
+
+        # internal resets
+        if rst_change == "asserted":
             for group, run in enumerate(self.runs):
                 if run is not None:
                     self.clear_run(group)
-        if self.preset_assert_due:
-            self.preset_assert_due = False
-            self.preset_internal = True
+        if preset_change == "asserted":
             self.clear_registers()
             self.irq_now = (False, False)
 
         # rst_ni
-        if not rst_n:
-            if not self.rst_low:
-                self.rst_flag = True
-                self.rst_assert_due = not self.rst_internal
-                self.pending_runs = [item for item in self.pending_runs if item[2] != "start"]
-            self.rst_low = True
-            self.rst_high_edges = 0
-        elif self.rst_low or self.rst_high_edges:
-            self.rst_low = False
-            self.rst_high_edges += 1
-            if self.rst_high_edges == 2:
-                self.rst_internal = False
-            elif self.rst_high_edges == 3:
-                self.rst_flag = False
-                self.rst_high_edges = 0
-                for group in range(8):
-                    if self.grp_cfg[group] & 1 and self.runs[group] is None:
-                        self.start_run(group, GroupConfig.from_register(group, self.grp_cfg[group]), t)
+        if self.rst.went_low:
+            self.pending_runs = [item for item in self.pending_runs if item[2] != "start"]
+        elif self.rst.flag_cleared:
+            for group in range(8):
+                if self.grp_cfg[group] & 1 and self.runs[group] is None:
+                    self.start_run(group, GroupConfig.from_register(group, self.grp_cfg[group]), t)
 
         # preset_ni
-        if not preset_n:
-            if not self.preset_low:
-                self.preset_flag = True
-                self.preset_assert_due = not self.preset_internal
-                self.pending_runs = []
-                for run in self.runs:
-                    if run is not None and (run.edq is None or run.edq > t + 1):
-                        run.edq = t + 1
-            self.preset_low = True
-            self.preset_high_edges = 0
-        elif self.preset_low or self.preset_high_edges:
-            self.preset_low = False
-            self.preset_high_edges += 1
-            if self.preset_high_edges == 2:
-                self.preset_internal = False
-                self.drain_end = [t + DRAIN_CYCLES] * 8
-            elif self.preset_high_edges == 3:
-                self.preset_flag = False
-                self.preset_high_edges = 0
+        if self.preset.went_low:
+            self.pending_runs = []
+            for run in self.runs:
+                if run is not None and (run.edq is None or run.edq > t + 1):
+                    run.edq = t + 1
+        elif preset_change == "released":
+            self.drain_end = [t + DRAIN_CYCLES] * 8
 
     def clear_registers(self):
         self.grp_cfg = [0] * 8
@@ -737,20 +696,20 @@ class TxFramerModel:
         self.irq_possible = (self.irq_possible & ~w1c) | (w1c & recent) | possible[-1]
         cleared_since = self.w1c_ring[-3] | self.w1c_ring[-2] | w1c
         self.irq_certain = (self.irq_certain & ~w1c) | (self.irq_ring[-4] & ~cleared_since)
-        if self.preset_internal:
+        if self.preset.internal:
             self.irq_certain = self.irq_possible = 0
 
     def snapshot(self):
         running = slip = 0
         slots = []
-        if not (self.rst_flag or self.preset_flag):
+        if not (self.rst.flag or self.preset.flag):
             for group, run in enumerate(self.runs):
                 if run is not None and run.start is not None and self.cycle > run.start:
                     running |= 1 << group
                     slip |= run.slip << group
         for slot in self.slots:
             run = slot.run
-            if run is None or self.rst_flag or self.preset_flag:
+            if run is None or self.rst.flag or self.preset.flag:
                 slots.append((0, 0, 0, 0))
                 continue
             live = run.start is not None and self.cycle > run.start
@@ -807,11 +766,11 @@ class TxFramerModel:
             if current & 1:
                 self.grp_cfg[index] = current & ~1
                 self.drain_end[index] = t + DRAIN_CYCLES
-                if not self.preset_flag:
+                if not self.preset.flag:
                     self.pending_runs.append((t + ENABLE_DELAY, index, "stop", None))
             else:
                 self.grp_cfg[index] = value
-                if value & 1 and not self.preset_flag:
+                if value & 1 and not self.preset.flag:
                     cfg = GroupConfig.from_register(index, value)
                     self.pending_runs.append((t + ENABLE_DELAY, index, "start", cfg))
         return False
@@ -876,7 +835,7 @@ class TxFramerModel:
         if sample is None or not sample.psel:
             self.apb = None
             return None
-        held = self.preset_flag or self.preset_internal
+        held = self.preset.flag or self.preset.internal
         if not sample.penable:
             self.apb = {"setup": t, "read": None, "wait": held}
             return None

@@ -5,7 +5,8 @@ import numpy as np
 import pytest
 
 from kpf_model.pcd_code import PcdCode, decode_block, pack_input_beats, pack_output_beats, soft_from_bits
-from kpf_model.pcd_predict import IDLE_OUTPUT, PcdPredictor, ResetSync
+from kpf_model.pcd_predict import IDLE_OUTPUT, PcdPredictor
+from kpf_model.reset_sync import ResetSync
 
 BEATS = 64
 OUTPUT_BEATS = 60

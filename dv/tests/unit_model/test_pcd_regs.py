@@ -3,7 +3,7 @@ import random
 import pytest
 
 from kpf_model.pcd_code import ALPHA_RESET, BETA_RESET
-from kpf_model.pcd_predict import PcdEvents, ResetSync
+from kpf_model.pcd_predict import PcdEvents
 from kpf_model.pcd_regs import (
     ADDRESS_MAP,
     COUNTER_MAX,
@@ -16,6 +16,7 @@ from kpf_model.pcd_regs import (
     pack_table,
     unpack_table,
 )
+from kpf_model.reset_sync import ResetSync
 
 PROTO = PcdEvents(proto=True)
 UNCORR = PcdEvents(delivered=True, uncorr=True, corrected=37)
