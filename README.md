@@ -768,7 +768,7 @@ Receiver:
 - GRP_STATUS bit 5 (map committed) stays set while a lane of the group is
   unlocked and through a commit that changes the map, so a map change has no
   edge of its own in the registers. It shows only through the armed bits and
-  the lane status. No test checks bit 5 across a map change.
+  the lane status.
 - The specification gives the map error no edge of its own. The RTL raises
   it at the edge at which a commit would take place, and its interrupt bit
   one edge later.
