@@ -219,8 +219,9 @@ The present RTL and tests ran `.ci/run` on a clean clone with an empty HOME
 restricted by taskset to two cores of an 8-core machine. It passed every
 step in 40 min 36 s of wall time and 80 min of processor time (77 user, 3
 system), against the target of 90 minutes on two cores. On all 8 cores of
-the same kind of machine, otherwise idle, it passed in 27 min 17 s, against
-the half hour aimed at. The older figures below, of RTL and tests from
+the same machine, otherwise idle, it passed in 12 min 15 s and 93 min of
+processor time, against the half hour aimed at, on the present version,
+whose transmitter model shares the reset synchronizer model of the others. The older figures below, of RTL and tests from
 before the reset and slice configuration repairs, took more than twice that
 processor time on another machine, and show how far the time can move with
 the machine.
