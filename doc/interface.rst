@@ -244,15 +244,16 @@ A PHY arms when its group's map is committed and all its lanes are locked. The
 target count is two above the newest count seen on any of its lanes at that
 time. Edges are counted here from the marker check that locks the last lane
 of the group to lock (see Registers), and they hold whatever ``lane_valid_i``
-does after that check. The map is committed at the fourth edge. A PHY whose
-lanes the commit sets up or moves arms at the eleventh edge, seven after the
-commit. A PHY whose lanes stay the same arms at the sixth edge, so two edges
-after a commit that only swaps lane numbers within the PHY. This also holds
-for a relock with the map unchanged, counted from the check that relocks the
-PHY's last lane, and a PHY torn down by a lane skew or alignment alarm arms
-again at the sixth edge after the alarm. A marker checked at or before the
-third edge before the arming edge counts as seen, and one checked later does
-not. Each lane starts writing at its marker with the target count, and is
+does after that check. The map is committed at the fourth edge. A PHY arms at
+the eleventh edge, seven after the commit, when the commit sets up or moves
+its lanes, and also when the PHY is armed at a commit that changes the map,
+which tears it down. A PHY that is not armed and whose lanes stay the same
+arms at the sixth edge, so two edges after a commit that only swaps lane
+numbers within it. The sixth edge also holds for a relock with the map
+unchanged, counted from the check that relocks the PHY's last lane. A PHY
+torn down by a lane skew or alignment alarm arms again at the sixth edge
+after the alarm. A marker checked at or before the third edge before the
+arming edge counts as seen, and one checked later does not. Each lane starts writing at its marker with the target count, and is
 re-phased by whole symbols so that this marker sits at symbol 0 of its first
 written word. When every lane of the PHY has started, the PHY leaves one word
 per lane in each cycle in which all its lanes hold one. At every later marker

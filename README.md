@@ -215,16 +215,16 @@ cannot make these checks, and the simulator counts no line or branch
 coverage. The decoder's modules simulate the full-size top, with 200 blocks
 in each test of test_pcd_rate and test_pcd_burst.
 
-The present RTL and tests ran `.ci/run` on a clean clone with an empty HOME
-restricted by taskset to two cores of an 8-core machine. It passed every
-step in 40 min 36 s of wall time and 80 min of processor time (77 user, 3
-system), against the target of 90 minutes on two cores. On all 8 cores of
-the same machine, otherwise idle, it passed in 12 min 15 s and 93 min of
-processor time, against the half hour aimed at, on the present version,
-whose transmitter model shares the reset synchronizer model of the others. The older figures below, of RTL and tests from
-before the reset and slice configuration repairs, took more than twice that
-processor time on another machine, and show how far the time can move with
-the machine.
+The RTL and tests of this version, before its transmitter model took the
+shared reset synchronizer model, ran `.ci/run` on a clean clone with an
+empty HOME restricted by taskset to two cores of an 8-core machine. It
+passed every step in 40 min 36 s of wall time and 80 min of processor time
+(77 user, 3 system), against the target of 90 minutes on two cores. This
+version, on all 8 cores of the same machine otherwise idle, passed in
+12 min 15 s and 93 min of processor time, against the half hour aimed at.
+The older figures below, of RTL and tests from before the reset and slice
+configuration repairs, took more than twice that processor time on another
+machine, and show how far the time can move with the machine.
 
 That earlier version was measured by running `.ci/run` on two clean clones
 at once on an 8-core machine, each with an empty HOME and restricted by taskset
